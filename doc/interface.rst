@@ -1,0 +1,1193 @@
+Froe-DFT interface specification
+================================
+
+Froe-DFT has two halves that share a clock and a TAP. The scan half takes
+compressed patterns from a pad deserializer as packets, carries them round a
+ring of per-core nodes that decompress them into the core chains, compacts the
+responses back into the same packets and returns them to the pad serializer.
+The memory half runs a microcoded March test on the SoC memories through
+collars, analyzes the fails for two spare rows and two spare columns per
+memory, and keeps the repairs in an OTP fuse array that is reloaded at reset.
+This page gives everything seen at the ports and registers. Field positions
+are also in the localparam include files under ``rtl/include``, and the two
+must agree.
+
+Clocks and resets
+-----------------
+
+``clk`` (533 MHz) runs all logic except the TAP. ``tck`` (50 MHz) runs the TAP
+and the shift stages of the segment network and is asynchronous to ``clk``.
+``rst_n`` and ``trst_n`` are active-low asynchronous resets. ``rst_n`` is
+released to the ``clk`` logic through a reset synchronizer, so the logic leaves
+reset on the second ``clk`` edge after ``rst_n`` rises.
+
+Each reset may be applied alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What it does
+   * - ``rst_n`` alone
+     - All ``clk`` logic returns to its reset state: the host is unconfigured,
+       nodes hold no pending responses and clear their sticky status, the ring
+       is empty, ``fr_cap`` is idle with its segment fields at reset values,
+       MBIST is idle, the fuse controller starts a reload, and every ``clk``
+       side register of the segment network takes its reset value. While
+       ``rst_n`` is low ``in_ready``, ``out_valid``, ``core_shift``,
+       ``cap_req``, ``otp_prog`` and ``otp_sense`` are low and ``scan_en`` is
+       high. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
+       in flight is delivered whole or lost, never half applied; the update
+       counter in the top segment tells which.
+   * - ``trst_n`` alone
+     - The TAP goes to Test-Logic-Reset, the instruction becomes IDCODE and
+       every segment insertion bit closes. ``tdo_en`` is low and no update
+       leaves the TCK side while ``trst_n`` is low. ``clk`` side registers keep
+       their values. An update in flight is delivered whole or lost.
+
+No port accepts a transfer while the logic behind it is in reset. The first
+``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
+synchronized reset is released.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Main clock and its reset.
+   * - ``in_valid``, ``in_ready``, ``in_data``
+     - in, out, in
+     - 1, 1, 32
+     - Pad deserializer. A word moves in a cycle with both valid and ready high.
+   * - ``out_valid``, ``out_data``
+     - out
+     - 1, 32
+     - Pad serializer. It takes every word with ``out_valid`` high and has no
+       backpressure.
+   * - ``scan_en``
+     - out
+     - 1
+     - Global scan enable, low only during the capture sequence.
+   * - ``core_shift``
+     - out
+     - NUM_NODES
+     - Shift enable per core, a one-cycle pulse per shift.
+   * - ``core_si``, ``core_so``
+     - out, in
+     - 64 x NUM_NODES
+     - Scan input and output of chain ``c`` of core ``n`` at bit ``64n + c``.
+   * - ``cap_req``, ``cap_pulses``, ``cap_ack``
+     - out, out, in
+     - ND, 2 x ND, ND
+     - Capture handshake per clock domain. ``cap_pulses[2d+1:2d]`` is the pulse
+       count minus one and is stable while ``cap_req[d]`` is high.
+       ``cap_ack`` is asynchronous.
+   * - ``mem_en``, ``mem_we``, ``mem_addr``, ``mem_wdata``, ``mem_rdata``
+     - in, in, in, in, out
+     - per memory
+     - Functional port of memory ``m``: enable, write, word address
+       ``mem_addr[13m +: 13]``, data ``[144m +: width]``. Unused data bits of
+       ``mem_rdata`` read zero.
+   * - ``otp_addr``, ``otp_bit``, ``otp_prog``, ``otp_sense``, ``otp_rdata``
+     - out, out, out, out, in
+     - 7, 5, 1, 1, 32
+     - OTP macro program and sense interface.
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``, ``tdo``, ``tdo_en``
+     - in, in, in, in, out, out
+     - 1
+     - IEEE 1149.1 test access port.
+   * - ``sts_repair_done``, ``sts_mbist_busy``, ``sts_mbist_fail``,
+       ``sts_scan_fail``, ``sts_cap_fault``
+     - out
+     - 1
+     - Status outputs, the same bits as in the top segment.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_NODES``
+     - 16
+     - Cores on the ring, 1 to 32.
+   * - ``NUM_DOMAINS``
+     - 4
+     - Capture clock domains, 1 to 4.
+   * - ``NUM_MEMS``
+     - 8
+     - Memories in ``MEM_LIST``, 1 to 16.
+   * - ``MEM_LIST``
+     - see below
+     - One 32-bit entry per memory.
+   * - ``IDCODE``
+     - ``32'h1F0DF001``
+     - Value of the IDCODE register.
+
+Three build options remove logic. ``FR_NO_COMPARE`` removes on-chip compare,
+and a CONFIG word with compare mode set is then rejected. ``FR_RELOAD_ONLY``
+removes fuse programming, and a program request is refused.
+``FR_NO_ROW_REPAIR`` removes the row CAM, the spare-row fields of the repair
+chain and all row allocation, so only spare columns repair.
+
+Scan delivery
+-------------
+
+Packets
+~~~~~~~
+
+A packet is a header word, ``length`` payload words and a trailer word, sent
+on ``in_data`` in that order with no gaps required.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - opcode
+   * - 27:24
+     - flags
+   * - 23:8
+     - payload length in words
+   * - 7:0
+     - header CRC-8 over bits 31:8
+
+.. list-table:: Trailer word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:16
+     - status, zero on the way in, filled by the host on the way out
+   * - 15:0
+     - CRC-16 over the header and payload words
+
+The header CRC-8 has polynomial ``0x07`` and initial value ``0xFF``, with no
+reflection and no final XOR, and takes header bits 31 down to 8 in that order.
+The packet CRC-16 is CRC-16/CCITT with polynomial ``0x1021`` and initial value
+``0xFFFF``, no reflection and no final XOR. It takes the header word and then
+each payload word, each word from bit 31 down to bit 0. For example a CLEAR
+packet is the header ``0x600000EE`` and the trailer ``0x0000C1F2``.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Code
+     - Opcode
+     - Payload length
+     - Handling at the head
+   * - 1
+     - CONFIG
+     - NUM_NODES
+     - stored whole, checked, then forwarded
+   * - 2
+     - MASK
+     - 2 x enabled nodes
+     - cut-through
+   * - 3
+     - PATTERN
+     - ceil(N x F / 32)
+     - cut-through, shift words held during capture
+   * - 4
+     - FLUSH
+     - ceil(D x F / 32)
+     - cut-through
+   * - 5
+     - STATUS
+     - NUM_NODES
+     - cut-through
+   * - 6
+     - CLEAR
+     - 0
+     - cut-through
+
+Flags must be zero except on PATTERN, whose flag bits are capture (bit 0),
+unload-only (bit 1) and discard-unload (bit 2); bit 3 must be zero. Any other
+opcode or flag value is a format error.
+
+The returned packet has the same header and length as the one sent. Its
+payload carries the nodes' responses, its trailer CRC-16 is recomputed over the
+returned header and payload, and its status field holds these bits.
+
+.. list-table:: Trailer status bits (bit 16 + n of the trailer)
+   :header-rows: 1
+
+   * - n
+     - Name
+     - Set when
+   * - 0
+     - COMMIT
+     - the packet's CRC-16 matched and the nodes applied it
+   * - 1
+     - CRC_ERR
+     - the packet's CRC-16 did not match
+   * - 2
+     - DROPPED
+     - a drop counter advanced since the previous returned trailer
+   * - 3
+     - RESYNC
+     - the head is in the resync state after this packet
+   * - 4
+     - UNCONFIGURED
+     - the head is unconfigured after this packet
+   * - 5
+     - CAP_FAULT
+     - a capture timed out or a domain went dead since the previous returned
+       trailer
+
+CONFIG
+~~~~~~
+
+The CONFIG payload holds one word per node position, node 0 (nearest the head)
+first.
+
+.. list-table:: CONFIG word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - EN
+     - node enabled; a disabled node is bypassed
+   * - 3:1
+     - reserved
+     - must be zero
+   * - 8:4
+     - W
+     - slot width in bits, 1 to 16 when enabled
+   * - 10:9
+     - O
+     - compactor outputs, code 0 to 3 for 1, 2, 4, 8
+   * - 11
+     - CMP
+     - compare mode
+   * - 15:12
+     - P
+     - warm-up slots per pattern, 0 to 15
+   * - 31:16
+     - C
+     - shifts per pattern, 1 to 65,535
+
+The host rejects a CONFIG when any of these holds: a reserved bit is set; a
+disabled node's word is not all zero; an enabled node has W of 0 or above 16
+or C of 0; in normal mode O is above W; in compare mode W is not I + 2 x O for
+some stimulus width I of at least 1, or the build has no compare; no node is
+enabled; or the PATTERN length ceil(N x F / 32) is above 65,535.
+
+From an accepted CONFIG every node knows its own word and these sums over the
+enabled nodes: F, the sum of W (the frame width); its prefix offset, the sum of
+W over the enabled nodes ahead of it; N, the largest P + C (frames per
+pattern); and its rank, the number of enabled nodes ahead of it. The host keeps
+the same values.
+
+Frames and slots
+~~~~~~~~~~~~~~~~
+
+A PATTERN payload is a bit stream, bit ``b`` being bit ``b mod 32`` of payload
+word ``floor(b / 32)``. It holds N frames of F bits, frame ``k`` at stream bits
+``kF`` to ``kF + F - 1``, and the bits after ``N x F`` in the last word are
+padding. Slot ``k`` of an enabled node with prefix ``x`` and width ``W`` is
+stream bits ``kF + x`` to ``kF + x + W - 1``, and its slot bit ``t`` is stream
+bit ``kF + x + t``. For example, with two enabled nodes of widths 5 and 3, F is
+8 and the 32-bit first word holds four frames.
+
+In normal mode all W slot bits are stimulus (I = W). In compare mode the slot
+is I stimulus bits, then O expected bits, then O mask bits.
+
+Slots ``0`` to ``P - 1`` of a pattern are warm-up: the decompressor steps and
+the chains do not shift. Slots ``P`` to ``P + C - 1`` are shift slots: the
+decompressor steps and the chains shift once. Slots ``P + C`` to ``N - 1`` are
+unused and their stimulus is ignored.
+
+The chains of a core can shift at most once every 4 ``clk`` cycles (133 MHz).
+When F is 128 or more, ring words are the packet words, and a node's slots
+complete at least 4 words apart. When F is below 128 the head repacks each
+frame to start on a fresh ring word, so a frame takes ceil(F / 32) ring words,
+and sends frames at most one every 4 cycles, with idle cycles between. The tail
+packs the frames back, so the packet on the pads has the same length and layout
+in both directions. The largest share of bus bits that can carry payload is
+then F / 128, set by the shift rate of the cores.
+
+Decompressor
+~~~~~~~~~~~~
+
+Each node has a 48-bit ring register ``s``, reset to zero at the header of
+every PATTERN. One step takes up to 8 input bits ``u[0..7]``:
+
+* ``n[0] = s[47]`` and ``n[i] = s[i-1] ^ (FB[i] & s[47])`` for ``i`` from 1 to
+  47, with ``FB = FR_DCMP_FEEDBACK``.
+* Then ``n[site(j)] ^= u[j]`` for each injector ``j``, with ``site(j) =
+  FR_DCMP_INJ_SITES[6j +: 6]``.
+* ``s`` becomes ``n``.
+
+Chain ``c`` takes the XOR of the three ring bits named in
+``FR_DCMP_PS_TAPS[18c +: 18]`` (three 6-bit fields) of the new state. The
+constants are in ``rtl/include/fr_dcmp_table.vh``, generated by
+``tools/gen_dcmp_table.py``.
+
+A slot with I up to 8 makes one step with ``u[j]`` = slot bit ``j`` for ``j <
+I`` and 0 above. A slot with I from 9 to 16 makes two steps, the first with
+slot bits 0 to 7, the second with slot bits 8 to I - 1 and zeros above. In a
+shift slot the chains shift after the step or steps of the slot, each chain
+taking its phase-shifter output of the new state as scan input.
+
+An unload-only PATTERN keeps the ring at zero, so the chains shift in zeros and
+the stimulus bits are ignored.
+
+Chains, compactor and responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A shift is a one-cycle ``core_shift`` pulse with ``core_si`` valid in the same
+cycle. The core shifts on that clock edge, and the value on ``core_so`` in
+that cycle is the bit the shift unloads. Two shifts of one core are at least 4
+cycles apart, and ``core_so`` is stable for at least 3 cycles before a shift.
+
+The compactor masks each chain with its chain mask bit (1 observes the chain)
+and reduces in two stages:
+
+* ``x[j]`` is the XOR of ``so[c] & mask[c]`` over the chains with ``c mod 8 =
+  j``, for ``j`` from 0 to 7.
+* Output ``o`` of O is the XOR of ``x[j]`` over the ``j`` with ``j mod O = o``.
+
+The response of a shift is these O bits. It is written, with a lag of D = 2
+slots of the same node, into the node's slot ``k + D`` when the shift was in
+slot ``k``: response bit ``o`` goes to slot bit ``o`` and the other slot bits
+become zero. Slots are counted continuously over consecutive PATTERN and FLUSH
+packets, so the responses of a pattern's last shifts can land in the first
+slots of the next PATTERN or of a FLUSH. A slot with no pending response is
+returned as all zeros; every slot of every enabled node is overwritten on the
+way back. Padding bits return as zero.
+
+Pending responses are discarded by a CONFIG, by a trailer without COMMIT, and
+by a PATTERN with the discard-unload flag, which also writes zeros into all its
+slots, runs no compare and discards the pending entries it creates.
+
+A FLUSH payload is D frames of F bits, ceil(D x F / 32) words. Its slots carry
+only response, expected and mask fields: the nodes write their pending
+responses and run their pending compares, but neither step nor shift.
+
+Compare mode
+~~~~~~~~~~~~
+
+In compare mode the expected and mask bits for the shift in slot ``k`` travel
+in slot ``k + D``. A compare fails when ``(R ^ E) & M`` is not zero, with R
+the response, E the expected bits and M the mask bits. A packet's compares take
+effect only at its trailer with COMMIT. At such a trailer, if the node has no
+sticky fail and one of the packet's compares failed, the node sets its sticky
+fail and records the first failing compare of the packet: its pattern number,
+the count of committed PATTERN packets since the last CONFIG or CLEAR before
+the one that made the shift (the first is 0, saturating at 4095), and its shift
+number ``k - P``.
+
+.. list-table:: Node STATUS word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - sticky fail
+   * - 30:28
+     - zero
+   * - 27:16
+     - pattern number of the first failing compare
+   * - 15:0
+     - shift number of the first failing compare
+
+Pattern and shift number read zero while the fail bit is clear.
+
+Other packets
+~~~~~~~~~~~~~
+
+MASK carries two words per enabled node in rank order: the first holds the
+mask bits of chains 0 to 31, the second of chains 32 to 63. The node loads its
+words as they pass. A MASK without COMMIT leaves the chain mask all-masked
+(zero) until a good MASK arrives. Reset and CONFIG set every mask bit to 1. A
+mask applies to every shift that comes after the MASK packet.
+
+STATUS carries one word per node position. Node ``n`` overwrites word ``n``
+with its STATUS word, whether enabled or not. CLEAR, at its COMMIT, clears
+every node's sticky fail, first-fail fields and pattern count, and the host's
+drop counters.
+
+Errors, commit and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The head checks each header for a good CRC-8, a known opcode, legal flags and
+the length that the opcode and the configured geometry give. It has three
+states besides normal operation, and these rules drive them.
+
+* A header with a bad CRC-8 is dropped and counted, and the head hunts word by
+  word for the next word that is a good header. Because the lost packet could
+  have been a CONFIG, the head becomes unconfigured and enters resync.
+* A header with a good CRC-8 but a format error or a wrong length is dropped
+  and counted, and the head hunts from the next word. If it was a CONFIG the
+  head becomes unconfigured, and if it was a MASK, PATTERN or FLUSH the head
+  enters resync.
+* A CONFIG whose CRC-16 fails, or that breaks a rule above, is dropped whole
+  and counted, and the head becomes unconfigured. A good CONFIG is forwarded
+  with COMMIT, and the head becomes configured and leaves resync.
+* A MASK, PATTERN, FLUSH, STATUS or CLEAR is forwarded as it arrives, and the
+  head sets COMMIT on its trailer only if the CRC-16 matches. A CRC-16 failure
+  is counted and, for MASK, PATTERN and FLUSH, enters resync.
+* While unconfigured, every MASK, PATTERN and FLUSH with a good header is
+  skipped by its length and counted. While in resync, the same is done to
+  every MASK and FLUSH and to every PATTERN without the discard-unload flag. A
+  PATTERN with the discard-unload flag is forwarded and ends resync, which
+  returns if its own CRC-16 fails. STATUS and CLEAR pass in every state.
+
+The head is unconfigured after reset and after a FORCE_UNCONFIGURED write.
+
+A trailer without COMMIT makes every node discard what the packet would have
+changed: compare results and pending responses are dropped, a MASK leaves the
+mask all-masked, and a PATTERN is not captured. Shifts that already happened
+cannot be undone, so the chains hold uncaptured stimulus. The tester recovers
+from a lost pattern ``n + 1`` by sending ``n - 1`` with the discard-unload
+flag, then MASK as needed and ``n`` and ``n + 1`` again. After a header CRC
+failure it first sends CONFIG.
+
+Six saturating 8-bit drop counters, cleared by CLEAR and by the host segment,
+count by cause: header CRC, length or format, payload CRC-16 (any opcode,
+CONFIG included), CONFIG rejected by a rule, skipped while unconfigured, and
+skipped in resync.
+
+Capture
+~~~~~~~
+
+A capture starts when the trailer of a PATTERN with the capture flag and
+COMMIT reaches the tail. ``fr_cap`` then:
+
+1. lowers ``scan_en`` and waits SETTLE cycles;
+2. raises ``cap_req`` with ``cap_pulses`` for every enabled domain that is not
+   dead, never while that domain's synchronized acknowledge is high;
+3. waits for each domain's acknowledge, then lowers its request and waits for
+   its acknowledge to fall;
+4. when every requested domain has finished, waits WINDOW cycles, raises
+   ``scan_en``, waits SETTLE cycles and releases the host.
+
+A clock controller issues its pulses after it sees the request and then raises
+its acknowledge. When an acknowledge has not risen TIMEOUT cycles after its
+request, ``fr_cap`` sets the TIMEOUT status bit and keeps the request high,
+since the controller may have accepted it and may still pulse. The host stays
+held. If the acknowledge then rises, the handshake completes normally. If the
+acknowledge does not rise within RELEASE cycles of the timeout, or does not
+fall within RELEASE cycles of the request falling, the domain is marked dead
+and the sequence goes on without it. A dead domain whose request is still high
+keeps it high until its acknowledge rises, and only then lowers it. A dead
+domain gets no further
+requests until a capture-segment CLEAR, which takes effect once its request
+and acknowledge are both low. A timeout or a new dead domain sets CAP_FAULT in
+the next returned trailer.
+
+While the capture runs the head keeps forwarding: the rest of the packet
+stream, MASK, STATUS and CLEAR packets, and the start of the next PATTERN. It
+holds only the first ring word of frame ``min(P)`` of the next PATTERN, the
+first word that can complete a shift slot, until the release. A trailer
+without COMMIT starts no capture and arms no hold.
+
+TCK updates of the host and capture segments
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An update of the host or capture segment is applied only while the scan path
+is quiet. The unit holds the update and shows PENDING, the head stops taking
+packets at the next packet boundary, waits until the ring is empty and no
+capture runs, applies the update and resumes. A second update to the same
+segment before it is applied replaces the first. An update that sets no action
+bit and leaves every field at its current value is ignored.
+
+Bus efficiency
+~~~~~~~~~~~~~~
+
+Bus efficiency is measured at the head as payload bits divided by 32 times the
+``clk`` cycles from the first header to the last trailer. Payload is every bit
+a node consumes: stimulus including warm-up, expected, mask and CONFIG bits.
+
+Memory test and repair
+----------------------
+
+Memory list
+~~~~~~~~~~~
+
+.. list-table:: ``MEM_LIST`` entry (entry ``m`` at bits ``32m +: 32``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - rows, 16 to 2048
+   * - 14:12
+     - column address bits, 1 to 4 (2 to 16 words per row)
+   * - 23:16
+     - data width, 1 to 144
+   * - 24
+     - read latency 2 (else 1)
+   * - 26:25
+     - group 0 to 3
+
+Words are rows times columns, 64 to 8,192. A memory's step is its position
+among the memories of its group in list order. The default list is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Rows x columns
+     - Latency
+     - Group
+     - Step
+   * - 0
+     - 1,024 x 64
+     - 256 x 4
+     - 1
+     - 0
+     - 0
+   * - 1
+     - 64 x 32
+     - 16 x 4
+     - 2
+     - 0
+     - 1
+   * - 2
+     - 8,192 x 32
+     - 1,024 x 8
+     - 2
+     - 1
+     - 0
+   * - 3
+     - 512 x 144
+     - 128 x 4
+     - 1
+     - 1
+     - 1
+   * - 4
+     - 2,048 x 32
+     - 512 x 4
+     - 1
+     - 2
+     - 0
+   * - 5
+     - 256 x 72
+     - 64 x 4
+     - 2
+     - 2
+     - 1
+   * - 6
+     - 4,096 x 16
+     - 256 x 16
+     - 2
+     - 3
+     - 0
+   * - 7
+     - 128 x 8
+     - 32 x 4
+     - 1
+     - 3
+     - 1
+
+A word address is ``{row, column}``. Each physical memory has two more rows
+(spare rows 0 and 1 at rows ``ROWS`` and ``ROWS + 1``) and two more IO bits
+(``W + 2`` physical columns). Functional access is allowed only while
+``sts_repair_done`` is high, MBIST is idle and the repair chain is not
+shifting. Functional read data comes with the memory's read latency, and an
+address beyond the memory's words is ignored.
+
+March instructions
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Instruction word (16 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - operations minus one (1 to 4 operations)
+   * - 2 + 2i
+     - operation ``i``: 1 read, 0 write
+   * - 3 + 2i
+     - operation ``i``: 1 inverted background
+   * - 10
+     - descending address order
+   * - 11
+     - column-fast (else row-fast)
+   * - 13:12
+     - background: 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe
+   * - 14
+     - last element of the program
+   * - 15
+     - zero
+
+The program runs from instruction 0 to the first with bit 14 set, or through
+instruction 15. March C- is six instructions: ``up(w0)``, ``up(r0, w1)``,
+``up(r1, w0)``, ``down(r0, w1)``, ``down(r1, w0)``, ``up(r0)``, the last with
+bit 14. A checkerboard test is four: write checkerboard, read it, write its
+inverse, read it.
+
+The data of every operation at row ``r`` and column ``c`` is ``bg ^ {W{f}} ^
+{W{inv}}``, where ``bg`` is the low W bits of the 144-bit background register
+and ``f`` is 0 for solid, ``(r ^ c) & 1`` for checkerboard, ``r & 1`` for row
+stripe and ``c & 1`` for column stripe. A read expects that data.
+
+Sequencing
+~~~~~~~~~~
+
+A START runs every step in turn. Step ``s`` tests memory ``s`` of every group
+at once. Its row range is the largest row count among the step's memories and
+its column range the largest column count, each taken separately, so that
+every cell of every memory is visited; a collar ignores an operation whose row
+or column is outside its own memory. Within an element the addresses run, for
+row-fast order, over every column in the outer loop and every row in the inner
+loop, and the other way round for column-fast; descending order is the exact
+reverse. Every operation of the element is applied at one address before the
+next address. The sequencer issues one operation per cycle with no bubble
+between elements or addresses.
+
+At step start each BIRA engine loads the current repair of its memory. After
+the last operation and the last compare, the step ends, each BIRA engine
+finishes its analysis, the fuse controller writes the results into the repair
+image and shifts the whole repair chain from it, and then the next step
+starts, so a retest runs with the repairs applied. After the last step MBIST
+shows DONE and FAIL. A START is refused while MBIST runs or before
+``sts_repair_done``.
+
+Collar
+~~~~~~
+
+The collar steers rows and columns in both test and functional mode. The row
+CAM has two entries, each a valid bit and a row. A logical row that matches
+entry 1 goes to spare row 1, else one that matches entry 0 goes to spare row 0,
+else to itself. The column shift takes the two skipped physical columns ``c0 <
+c1`` (each with a valid bit, and with one repair only ``c0`` is valid). Logical
+bit ``i`` is stored in physical column ``k``, where ``j = i + (c0v & (i >=
+c0))`` and ``k = j + (c1v & (j >= c1))``, in both the write and the read path.
+
+A read of the memory under test is compared with the expected data at the
+memory's read latency. The collar's fail capture is the logical failing-bit
+vector ``rdata ^ expected``, a compare-valid and the spare-row hit (1 for
+spare row 0, 2 for spare row 1, 0 for none). The group registers the capture of
+its memory under test with the read's row, gives the BIRA engine a fail record
+when any bit fails, and keeps a sticky fail bit per memory, cleared at START.
+
+Repair register and repair chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every collar's repair register is a segment of one serial repair chain, and it
+is loaded only by shifting that chain. With ``CW = clog2(W + 2)`` and ``RW =
+clog2(ROWS)`` its bits, from bit 0, are: ``c0`` valid, ``c0`` (CW bits), ``c1``
+valid, ``c1`` (CW bits), row entry 0 valid, its row (RW bits), row entry 1
+valid, its row (RW bits). Without row repair the row fields are absent. The
+chain runs from the fuse controller into memory 0, through every memory in
+index order and back. Each shift moves every register one bit towards bit 0,
+bit 0 leaving to the next memory, so the fuse controller sends the last
+memory's bit 0 first.
+
+The repair image holds for every memory its repair in the 42-bit layout below,
+a changed bit (the repair is not yet in the fuses), a flag bit (a fuse record
+for it could not be read) and its last BIRA status.
+
+.. list-table:: Repair layout (42 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0, 8:1
+     - ``c0`` valid, ``c0``
+   * - 9, 17:10
+     - ``c1`` valid, ``c1``
+   * - 18, 29:19
+     - row entry 0 valid, row
+   * - 30, 41:31
+     - row entry 1 valid, row
+
+Unused high bits of a field are zero.
+
+BIRA
+~~~~
+
+Each group has one BIRA engine, which analyzes the memory under test of its
+group in each step. It takes one fail record per cycle and never stalls. The
+reference is the algorithm below applied one fail at a time, and the engine's
+final status and repair equal the reference's for every fail sequence.
+
+State at step start: spare row ``s`` is in use for row ``r`` if its entry is
+valid in the current repair, else free; the old column skips are those of the
+current repair; there are no new skips; the failing-row table (up to 4
+entries, each a row and a physical column bitmap, kept in insertion order) is
+empty. Free spare columns are 2 minus the old and new skips.
+
+For each fail record (row ``r``, logical failing bits, spare hit):
+
+1. Map each failing bit through the current repair's column shift to its
+   physical column, and drop the columns that are new skips.
+2. If the hit names spare ``s``, mark spare ``s`` bad. Row ``r`` stays mapped
+   to it but the row now needs new coverage.
+3. Drop the record if row ``r`` has a new spare row or no column is left.
+4. Merge the columns into the table entry of row ``r``, or add an entry. A
+   fifth row makes the memory unrepairable.
+5. Apply the must-repair rules until none applies. A row with more failing
+   columns than free spare columns takes a free good spare row (it is removed
+   from the table); if there is none the memory is unrepairable. A column
+   failing in more table rows than there are free good spare rows takes a free
+   spare column (it is cleared from every entry, and empty entries are
+   removed); if there is none the memory is unrepairable.
+
+At step end the remaining entries are covered by trying the orders RRCC, RCRC,
+RCCR, CRRC, CRCR and CCRR in turn, each letter dropped where no free good spare
+of that kind is left. An order is applied greedily: each letter covers the
+first entry in table order that still has an uncovered column, with its row
+(R) or with its lowest uncovered column (C). The first order that covers every
+entry gives the allocation; if none does, the memory is unrepairable. Without
+row repair only the columns are tried.
+
+The new repair keeps the old skips and adds the new ones, sorted so that ``c0
+< c1``. A spare row given a new row gets an entry for it. A bad spare row whose
+row has been given the other spare row loses its entry; otherwise it keeps it.
+The status is UNREPAIRABLE (the image keeps the old repair), REPAIRED when the
+new repair differs from the old one, and CLEAN otherwise. A memory with no
+fail records is CLEAN.
+
+Fuse record
+~~~~~~~~~~~
+
+The fuse array has 4,096 bits; array bit ``a`` is bit ``a mod 32`` of OTP word
+``floor(a / 32)``. Records are 68 bits, record slot ``i`` at array bits ``68i``
+to ``68i + 67``, 60 slots in all.
+
+.. list-table:: Record (bit offsets within the slot)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - start, always 1
+   * - 1
+     - pass start, 1 on the first record of a programming pass
+   * - 5:2
+     - skip: memories with no record in this pass since the previous record
+       (for a pass's first record, since memory 0)
+   * - 9:6
+     - header check, CRC-4 (polynomial ``x^4 + x + 1``, initial 0) over bits 0
+       to 5 taken from bit 0
+   * - 51:10
+     - the memory's repair, in the 42-bit layout
+   * - 67:52
+     - CRC-16/CCITT (``0x1021``, initial ``0xFFFF``) over record bits 0 to 51
+       then the 4 bits of the memory index, each from bit 0
+
+A record's memory index is the previous record's index plus 1 plus its skip,
+or its skip on a pass's first record. A blank slot reads all zeros. The image
+ends after the last non-blank slot; a non-blank slot whose start bit reads 0
+is a record with a failed header.
+
+Reload
+~~~~~~
+
+After reset, and on a RELOAD write, the fuse controller senses the whole
+array, clears the image (no repair, no changed bit, no flag, status untested),
+applies the records in slot order and then shifts the repair chain and raises
+``sts_repair_done``. Each record is applied as follows:
+
+* A record with a good header and a known position resolves to its index, and
+  a good CRC-16 there sets that memory's repair and clears its flag. A bad
+  CRC-16 sets its flag and leaves its repair as it was. An index beyond the
+  memory list counts as a failed header.
+* A record with a failed header loses the position. Each later record with a
+  good header is tried against every index from the least it can have up to
+  the last memory, the least being one more than the last resolved index plus
+  the number of records since then plus its skip. The first index whose CRC-16
+  matches resolves it, and every memory between the last resolved index and
+  that one is flagged. A record that matches no index is itself lost.
+* A pass-start bit in a good header restarts the index count and ends a lost
+  position. When a pass or the image ends with the position lost, every memory
+  after the last resolved index is flagged.
+
+A later record for a memory supersedes an earlier one. Because the CRC covers
+the resolved index, a wrong position gives a bad record, never a wrong repair.
+
+Programming
+~~~~~~~~~~~
+
+A PROGRAM write appends one record for every memory whose changed bit is set,
+in index order, after the last non-blank slot, as one pass. If they do not all
+fit it programs nothing and sets FULL. For each bit to be set it senses the
+word and pulses only bits that read 0, so a burned bit is never pulsed again.
+Then it reads the new records back and checks their headers and CRCs; a
+mismatch sets PROG_ERROR. Changed bits are cleared when the pass is
+programmed. PROGRAM is refused while the fuse controller or MBIST is busy, and
+in the reload-only build.
+
+OTP interface
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Rule
+   * - Sense
+     - ``otp_addr`` is stable from one cycle before ``otp_sense`` rises until it
+       falls. ``otp_sense`` is high for SENSE cycles (the fuse segment field,
+       at least 2). ``otp_rdata`` is valid from the cycle after ``otp_sense``
+       falls until the next sense.
+   * - Program
+     - ``otp_addr`` and ``otp_bit`` are stable from one cycle before
+       ``otp_prog`` rises until one cycle after it falls. ``otp_prog`` is high
+       for PULSE cycles (the fuse segment field). The macro burns the bit for
+       a pulse of 10 to 40 cycles at 533 MHz.
+   * - Both
+     - ``otp_prog`` and ``otp_sense`` are never high together, and there is at
+       least one idle cycle between operations.
+
+TAP and segment network
+-----------------------
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register that captures
+``0001``. TDO changes on the falling edge of TCK and ``tdo_en`` is high in
+Shift-IR and Shift-DR.
+
+.. list-table:: Instructions
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+   * - ``0001``
+     - IDCODE (after reset)
+     - 32-bit IDCODE
+   * - ``1000``
+     - SEGNET
+     - segment network
+   * - ``1001``
+     - SNAPSHOT
+     - 32-bit copy of the top segment, read only
+   * - ``1111`` and all others
+     - BYPASS
+     - 1 bit, captures 0
+
+The segment network is a chain of six blocks from TDI to TDO, segment 5
+nearest TDI and segment 0 nearest TDO. Block ``i`` is segment ``i``'s register,
+present only while the segment is open, followed on the TDO side by
+segment-insertion bit ``i``. After reset every insertion bit is 0 (closed), so
+the chain is 6 bits long. Bits shift towards TDO, and bit 0 of each register
+leaves first.
+
+In Capture-DR every insertion bit captures its own state and every open
+segment captures its read view. In Update-DR the insertion bits take their new
+values, and every segment that was open during the shift sends its write
+fields, the low bits of the segment, to the ``clk`` side. The read view is the
+latest status snapshot, which the ``clk`` side refreshes continuously, so
+status can be a few TCK cycles old; write fields read back their current
+values. An action bit reads 0.
+
+An update that sets no action bit and changes no field is ignored. An update of
+the MBIST segment while MBIST runs, or of the fuse segment while the fuse
+controller or MBIST is busy, is refused and sets the segment's REFUSED bit; an
+accepted update clears it. Host and capture updates are deferred as described
+above.
+
+.. list-table:: Segments
+   :header-rows: 1
+
+   * - Index
+     - Segment
+     - Bits
+     - Write bits
+   * - 0
+     - top control and status
+     - 32
+     - 1
+   * - 1
+     - host
+     - 64
+     - 2
+   * - 2
+     - capture
+     - 64
+     - 53
+   * - 3
+     - MBIST control, instruction store and background
+     - 96
+     - 62
+   * - 4
+     - BIRA results
+     - 96
+     - 4
+   * - 5
+     - fuse control and status
+     - 64
+     - 14
+
+.. list-table:: Top segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - CLEAR
+     - action
+     - clears CLK_RESET_SEEN
+   * - 7:4
+     - UPD_COUNT
+     - read
+     - updates applied on the ``clk`` side, modulo 16
+   * - 8
+     - CLK_RESET_SEEN
+     - read
+     - ``rst_n`` was asserted since the last CLEAR (1 after reset)
+   * - 9
+     - REPAIR_DONE
+     - read
+     - fuse reload finished
+   * - 10, 11, 12
+     - MBIST_BUSY, MBIST_DONE, MBIST_FAIL
+     - read
+     - MBIST state and any memory failing in the last run
+   * - 13
+     - UNREPAIRABLE
+     - read
+     - some memory's last status is unrepairable
+   * - 14, 15, 16
+     - FUSE_FULL, FUSE_PROG_ERR, FUSE_FLAG
+     - read
+     - fuse status, FLAG when any memory is flagged
+   * - 17
+     - SCAN_FAIL
+     - read
+     - some node has its sticky fail set
+   * - 18
+     - CAP_FAULT
+     - read
+     - capture TIMEOUT or a dead domain
+   * - 19, 20
+     - HOST_UNCONFIGURED, HOST_RESYNC
+     - read
+     - head state
+   * - 21
+     - REFUSED
+     - read
+     - MBIST or fuse REFUSED
+   * - 22
+     - PENDING
+     - read
+     - host or capture update waiting
+
+.. list-table:: Host segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - CLEAR_COUNTERS
+     - action
+     - clears the drop counters
+   * - 1
+     - FORCE_UNCONFIGURED
+     - action
+     - makes the head unconfigured
+   * - 15:8 to 55:48
+     - DROP
+     - read
+     - drop counters in the order of the cause list above, 8 bits each
+   * - 56, 57, 58, 59
+     - PENDING, UNCONFIGURED, RESYNC, HOLD
+     - read
+     - update waiting, head states, capture hold armed
+
+.. list-table:: Capture segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Reset
+     - Meaning
+   * - 7:0
+     - SETTLE
+     - 1
+     - scan-enable settle cycles
+   * - 15:8
+     - WINDOW
+     - 1
+     - capture window cycles
+   * - 27:16
+     - TIMEOUT
+     - 100
+     - acknowledge timeout in cycles
+   * - 39:28
+     - RELEASE
+     - 100
+     - second bound in cycles
+   * - 43:40
+     - DOMAIN_EN
+     - all
+     - domains taking part
+   * - 51:44
+     - PULSES
+     - 0
+     - pulse count minus one, 2 bits per domain
+   * - 52
+     - CLEAR
+     - action
+     - clears TIMEOUT and re-enables dead domains
+   * - 59:56
+     - DEAD
+     - read
+     - dead domains
+   * - 60, 61, 62
+     - TIMEOUT, PENDING, BUSY
+     - read
+     - sticky timeout, update waiting, sequence running
+
+.. list-table:: MBIST segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - START
+     - action
+     - runs the program over every step
+   * - 5
+     - INS_WRITE
+     - action
+     - writes INS_DATA to instruction INS_ADDR
+   * - 9:6
+     - INS_ADDR
+     - write
+     - instruction address
+   * - 25:10
+     - INS_DATA
+     - write
+     - instruction; reads the instruction at INS_ADDR
+   * - 26
+     - BG_WRITE
+     - action
+     - writes BG_DATA to background word BG_INDEX
+   * - 29:27
+     - BG_INDEX
+     - write
+     - background word 0 to 4 (bits ``32i`` up; word 4 holds bits 143:128)
+   * - 61:30
+     - BG_DATA
+     - write
+     - background word; reads background word BG_INDEX
+   * - 62, 63, 64
+     - BUSY, DONE, FAIL
+     - read
+     - run state and result
+   * - 65
+     - REFUSED
+     - read
+     - the last update was refused
+   * - 69:66
+     - STEP
+     - read
+     - current step
+   * - 85:70
+     - MEM_FAIL
+     - read
+     - sticky fail per memory in the last run
+
+The instruction store and background reset to zero.
+
+.. list-table:: BIRA segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - 3:0
+     - MEM_SEL
+     - write
+     - memory shown below
+   * - 35:4
+     - STATUS
+     - read
+     - last status per memory, 2 bits each: 0 untested, 1 clean, 2 repaired,
+       3 unrepairable
+   * - 77:36
+     - REPAIR
+     - read
+     - repair image of MEM_SEL
+   * - 78, 79
+     - CHANGED, FLAG
+     - read
+     - changed and flag bits of MEM_SEL
+
+.. list-table:: Fuse segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Reset
+     - Meaning
+   * - 0
+     - PROGRAM
+     - action
+     - programs the changed repairs as one pass
+   * - 1
+     - RELOAD
+     - action
+     - senses the array and rebuilds the image and the chain
+   * - 9:2
+     - PULSE
+     - 20
+     - program pulse width in cycles
+   * - 13:10
+     - SENSE
+     - 2
+     - sense width in cycles
+   * - 14, 15, 16, 17, 18
+     - BUSY, FULL, PROG_ERR, REFUSED, REPAIR_DONE
+     - read
+     - state; FULL and PROG_ERR hold until the next PROGRAM
+   * - 24:19
+     - RECORDS
+     - read
+     - slots up to and including the last non-blank one
+   * - 40:25
+     - FLAGS
+     - read
+     - flag bit per memory
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two host or two capture updates before the first is applied
+     - The later replaces the earlier.
+   * - Host or capture update while a packet or capture is in flight
+     - Deferred to the next quiet packet boundary.
+   * - MBIST or fuse update while that unit or MBIST runs
+     - Refused, REFUSED set.
+   * - START before ``sts_repair_done``
+     - Refused.
+   * - CLEAR packet and a failing compare in the same packet
+     - The packet has no compare (CLEAR has no payload).
+   * - CLEAR packet and host-segment CLEAR_COUNTERS
+     - Both clear; the order is free.
+   * - Capture-segment CLEAR while a domain's request or acknowledge is high
+     - That domain stays dead until both are low.
+   * - Functional access while MBIST runs or the chain shifts
+     - Not allowed; the collar serves MBIST and functional data is undefined.
+   * - Fail records of two memories of one group
+     - Cannot meet: a group tests one memory per step.

@@ -1,0 +1,2 @@
++define+FR_NO_COMPARE
+-f rtl/fr_top.f

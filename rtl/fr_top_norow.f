@@ -1,0 +1,2 @@
++define+FR_NO_ROW_REPAIR
+-f rtl/fr_top.f

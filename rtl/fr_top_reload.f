@@ -1,0 +1,2 @@
++define+FR_RELOAD_ONLY
+-f rtl/fr_top.f
