@@ -1,0 +1,48 @@
+# Froe-DFT build and check targets
+
+PYTHON ?= python3
+BUILDS := fr_top fr_top_nocmp fr_top_reload fr_top_norow
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test synth model regcheck clean
+
+all: lint elab test
+
+lint: regcheck
+	@for build in $(BUILDS); do \
+	  echo "lint $$build: verilator"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/$$build.f --top-module fr_top || exit 1; \
+	  echo "lint $$build: slang"; \
+	  slang -q -f rtl/$$build.f --top fr_top || exit 1; \
+	done
+	@echo "lint checkers: slang"
+	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_top
+
+regcheck:
+	$(PYTHON) tools/check_regs.py rtl/include/fr_seg.vh sw/fr_regs.h
+
+elab:
+	@mkdir -p build
+	@for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  yosys -q -l build/elab_$$build.log -p "read_slang -f rtl/$$build.f --top fr_top; \
+	    hierarchy -check -top fr_top; proc; \
+	    select -assert-none */t:\$$dlatch */t:\$$adlatch */t:\$$dlatchsr */t:\$$sr fr_cg/* %d; \
+	    flatten; opt_clean; check -assert" || exit 1; \
+	done
+
+test:
+	$(PYTHON) -m pytest -q -rA $(PYTEST_ARGS) dv/tests
+
+model:
+	@mkdir -p build/model
+	rumur --deadlock-detection stuck --output build/model/fr_packets.c model/fr_packets.m
+	cc -std=c11 -O2 -mcx16 -o build/model/fr_packets build/model/fr_packets.c -lpthread
+	build/model/fr_packets > build/model/fr_packets.log; tail -4 build/model/fr_packets.log
+	grep -q "No error found" build/model/fr_packets.log
+
+synth:
+	$(MAKE) -C syn
+
+clean:
+	rm -rf build

@@ -1,0 +1,159 @@
+Froe-DFT architecture
+=====================
+
+Froe-DFT carries compressed scan patterns from a pad deserializer to up to 32
+cores over a 32-bit packet ring, and tests and repairs the SoC's SRAMs with a
+shared microcoded March engine, one repair analyzer per memory group and a
+4,096-bit OTP fuse array. The ports, formats and rules are in the interface
+specification; this page explains how the units fit together and why.
+
+Block diagram
+-------------
+
+::
+
+   pad deserializer                                          pad serializer
+     in_valid/ready/data                                     out_valid/data
+          |                                                        ^
+     +----v--------------------- fr_host ------------------------+ |
+     | head: hunt, checks, CRC-16, CONFIG buffer, pacing, hold   | |
+     | tail: repack, CRC-16, status                               +-+
+     +----+-------------------------------------------------^----+
+          | ring word (valid, sop, eop, commit, 32 data bits)  |
+     +----v----+   +---------+         +---------+            |
+     | fr_node |-->| fr_node |-- ... ->| fr_node |------------+
+     | fr_dcmp |   | fr_dcmp |         | fr_dcmp |
+     | fr_cmpt |   | fr_cmpt |         | fr_cmpt |    fr_cap: scan enable,
+     +--+---^--+   +--+---^--+         +--+---^--+    capture req/ack
+        |   |         |   |               |   |
+      core 0 chains  core 1 ...         core N-1
+
+   tck --> fr_tap (TAP, segment network) == fr_hs ==> clk-side registers
+   fr_mbist ==> fr_coll (one per memory) ==> fr_grp x 4 ==> fr_bira x 4
+   fr_fuse: repair image, OTP program/sense, reload, repair chain
+   fr_top: all of the above, status aggregation, build options
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+   * - ``fr_host``
+     - Bus head and tail. Checks packets, keeps the configuration, paces
+       narrow frames, holds the stream during capture, rebuilds the CRC on the
+       way out.
+   * - ``fr_node``
+     - One per core, one register stage on the ring. Finds its slots without a
+       divider, feeds the decompressor, shifts the chains, writes responses in
+       place and runs compares.
+   * - ``fr_dcmp``
+     - 48-bit ring generator with 8 injectors and a 64-output phase shifter.
+   * - ``fr_cmpt``
+     - Chain masks and the XOR tree from 64 chains to 8 and then O outputs.
+   * - ``fr_cap``
+     - Scan enable and the capture handshake with the clock controllers.
+   * - ``fr_tap``
+     - IEEE 1149.1 TAP and the segment network, crossing to ``clk`` through
+       ``fr_hs``.
+   * - ``fr_mbist``
+     - March sequencer with a 16-instruction store and a 144-bit background.
+   * - ``fr_coll``
+     - Memory collar: test mux, row CAM, column shift, compare, repair
+       register.
+   * - ``fr_grp``
+     - Per-group fail register, fail reduce and sticky fail bits.
+   * - ``fr_bira``
+     - Repair analysis for two spare rows and two spare columns, one fail per
+       cycle.
+   * - ``fr_fuse``
+     - Repair image, repair chain, record compression, OTP programming and
+       reload.
+
+Clocks
+------
+
+``clk`` runs at 533 MHz (1,876 ps) and ``tck`` at 50 MHz, asynchronous to each
+other. Every single-bit crossing uses ``fr_sync2`` and every multi-bit one uses
+``fr_hs``, a four-phase handshake whose destination ignores a request that was
+already high when it left reset. The only other crossing is the clock
+controllers' acknowledges, each synchronized in ``fr_cap``.
+
+Scan delivery
+-------------
+
+The ring is a plain pipeline with no backpressure, so the spacing of words that
+leaves the head is the spacing every node sees. That is what lets the head
+alone guarantee the core shift rate. A core's chains are timed for one shift
+every four cycles (133 MHz). When the frame is 128 bits or wider a node's
+slots are at least four words apart anyway. A narrower frame is placed on
+whole ring words and the head sends at most one frame every four cycles, so
+bus efficiency for such a configuration is bounded by F / 128. With the
+customer's design point (16 cores of 8 bits, F = 128) the ring runs full.
+
+Each node tracks its next slot as a word count and a 5-bit offset and adds the
+frame stride after each slot, so no node divides. A slot of more than 8
+stimulus bits steps the decompressor twice; the node has four cycles between
+slots, so the two steps are sequential.
+
+Responses are written with a fixed lag of two slots. The response of a shift is
+only stable a cycle after the shift, and two slots later the node's slot is at
+least eight cycles away, which leaves a registered compactor and a registered
+write.
+
+The head keeps the last accepted configuration and goes unconfigured on any
+event that could have lost a CONFIG, including every header CRC failure,
+because the opcode of a bad header cannot be trusted. After any lost MASK,
+PATTERN or FLUSH it enters resync and forwards no further ones until a PATTERN
+with the discard-unload flag, so a compare can never be run against chains
+that hold uncaptured stimulus.
+
+Memory test and repair
+----------------------
+
+The four groups run in parallel, one memory per group per step. The sequencer
+broadcasts the command and, one and two cycles later, the read's row, column
+and expected data, so the collars keep no address pipeline. Each step's row
+and column ranges are the maxima over its memories, taken separately, and each
+collar clips.
+
+The BIRA engine keeps only the row match and bitmap merge in its one-cycle
+loop. Must-repair decisions land a few cycles later and clear the table and
+every stage in flight, which is why the table can briefly hold up to three
+rows beyond its four entries.
+
+The fuse controller owns the repair image and is the only driver of the repair
+chain. Records are compressed with skip counts; each carries a CRC-16 that
+also covers the memory index it resolves to, so a lost position can only make
+records bad, never apply a repair to the wrong memory, and reload re-finds the
+position by trying the CRC at each candidate index.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Requirement
+     - How it is met
+   * - Clock
+     - 533 MHz at the slow ASAP7 corner
+     - every path at most about one 32-bit add or eight XOR levels
+   * - Per-core slot
+     - node, decompressor and compactor in 1,200 cells or fewer
+     - no frame buffers, lag of two entries, masks as the only wide state
+   * - Collar, 1,024 x 64, 2R2C
+     - 650 cells or fewer
+     - no parallel repair load, no address pipeline, fail reduce at the group
+   * - Bus efficiency
+     - at least 97 percent, 16 cores, widths 1 to 16, 256 shifts
+     - head forwards the next header and warm-up during drain and capture
+   * - Encoding
+     - at least 99 percent of cubes with 2 percent care bits
+     - 8 injectors, warm-up of 6 slots
+   * - BIRA
+     - never optimistic, 99 percent agreement on 2,000 maps
+     - exact six-order search, table overflow the only loss

@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, working concrete cases through it. A second set of
+cases came from a later reading of the plan and the requirements. Each row
+gives the failing case, its severity, the fix, and the test or run that covers
+it. Tests are pytest modules under ``dv/tests`` and run by ``make test``.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A clock controller never acknowledges. A request that cannot be
+       withdrawn hangs the next capture and defers the TCK write that would
+       disable the domain forever. Simply dropping it lets a late acknowledge
+       be taken by the next capture.
+     - high
+     - Timeout and a second bound; a domain that misses it is dead, left out
+       of later requests and counted idle until a TCK write re-enables it. No
+       request is raised while its synchronized acknowledge is high.
+     - @R1@
+   * - R2
+     - A CONFIG with a CRC error is dropped, and the next PATTERN has the same
+       length under the old geometry, so every node loads wrong bits.
+     - high
+     - A dropped or rejected CONFIG leaves the head unconfigured, and MASK,
+       PATTERN and FLUSH are dropped until a good CONFIG.
+     - @R2@
+   * - R3
+     - Compare mode, PATTERN n+1 fails its CRC. Its lag entries survive and a
+       plain re-send compares uncaptured stimulus, committing a false fail.
+     - high
+     - A trailer without commit discards pending responses; discard-unload
+       flag; recovery is n-1 with discard-unload, then n and n+1.
+     - @R3@
+   * - R4
+     - The pass-start bit of a second pass's first fuse record reads 0, so
+       reload resolves it into the first pass and a memory silently keeps an
+       old repair.
+     - high
+     - The record header has its own check; a payload CRC failure flags its
+       memory, a header failure flags the memories it may have hidden.
+     - @R4@
+   * - R5
+     - All cores bypassed but one of width 1: padding each frame to a word
+       puts padding through the whole pattern.
+     - medium
+     - Packets stay continuous for every F. Narrow frames are repacked onto
+       ring words at the head and packed back at the tail.
+     - @R5@
+   * - R6
+     - A 512 x 4 and a 256 x 16 memory in one step: a row range from the
+       larger memory never visits rows 256 to 511 of the first.
+     - high
+     - Row and column ranges are each the maximum over the step's memories,
+       and collars clip both.
+     - @R6@
+   * - R7
+     - A capture PATTERN fails its CRC and the head holds the next payload for
+       a release that never comes.
+     - high
+     - Only a committed capture trailer starts a capture and arms the hold.
+     - @R7@
+   * - R8
+     - The last D responses of a pattern set would land in a packet that never
+       comes.
+     - medium
+     - A FLUSH of D frames ends a set.
+     - @R8@
+   * - R9
+     - Normal mode with W = 5 and O = 8 writes responses into the next node's
+       slot.
+     - medium
+     - Normal mode requires O <= W; the host rejects the CONFIG.
+     - @R9@
+   * - R10
+     - Normal mode limited to 8 stimulus bits makes widths 1 to 16 impossible
+       without compare mode.
+     - high
+     - Normal mode takes W up to 16, stepping the decompressor twice above 8.
+     - @R10@
+   * - R11
+     - The capture sequence plus the drain costs 33 to 36 cycles per pattern,
+       leaving efficiency at or below 97 percent.
+     - medium
+     - The head forwards the next header and warm-up frames during drain and
+       capture and holds only the first shift word.
+     - @R11@
+   * - R12
+     - The BIRA must-repair update is about 35 logic levels and cannot close
+       in one cycle with forwarding.
+     - high
+     - Only row match and merge in the one-cycle loop; counts, votes and
+       allocation pipelined with clearing of stages in flight.
+     - @R12@
+   * - R13
+     - The collar for 1,024 x 64 counts 644 to 657 cells before fanout,
+       against 650.
+     - medium
+     - No address pipeline and fail reduce at the group.
+     - @R13@
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - One active core of width 1 makes F = 1, so the head sent 32 frames in 32
+       cycles and the core shifted at 533 MHz, while core chains are timed for
+       133 MHz. Any F below 128 had shifts closer than four cycles, and a lone
+       core of width 16 needed two decompressor steps per cycle.
+     - high
+     - Frames below 128 bits start on a fresh ring word and leave the head at
+       most one per four cycles; a node's shifts are then at least four cycles
+       apart and its two decompressor steps can be sequential. Efficiency for
+       such a configuration is bounded by F / 128.
+     - @S1@
+   * - S2
+     - Compare mode, PATTERN 5 is dropped and PATTERN 6 arrives with a good
+       CRC. Its expected bits describe response 5 but the chains hold stimulus
+       5, so a false sticky fail is committed. A dropped MASK does the same.
+     - high
+     - After a dropped or skipped MASK, PATTERN or FLUSH, or any bad header,
+       the head enters resync and drops MASK, FLUSH and PATTERN until a
+       PATTERN with the discard-unload flag.
+     - @S2@
+   * - S3
+     - A CONFIG with a corrupted header is dropped as a bad header, so the old
+       geometry stays active and a later PATTERN of the same length passes.
+     - high
+     - Every header CRC failure makes the head unconfigured.
+     - @S3@
+   * - S4
+     - A weak start bit reads 0, reload ends the image early and later
+       programming overwrites burned records.
+     - high
+     - The image ends after the last non-blank slot; a non-blank slot with
+       start 0 is a failed header, and appends go after the last non-blank
+       slot.
+     - @S4@
+   * - S5
+     - A controller accepts a request just before the timeout and pulses after
+       the request was dropped, corrupting the next pattern's load.
+     - high
+     - A timed-out request stays high and the host stays held until the
+       acknowledge rises and falls, or the domain goes dead.
+     - @S5@
+   * - S6
+     - A bad header bit in the first record of a pass discards every later
+       record of that pass.
+     - high
+     - Reload tries each candidate index against the next records' CRC, which
+       covers the index, and flags only the memories in the gap.
+     - @S6@
