@@ -1,0 +1,82 @@
+// Assertions of the memory collar
+module fr_coll_chk #(
+    parameter ROWS = 256,
+    parameter ROW_BITS = 8,
+    parameter COL_BITS = 2,
+    parameter PCOL_BITS = 7,
+    parameter STEP = 0,
+    parameter REP_LEN = 34
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ram_en,
+    input wire [ROW_BITS:0] ram_row,
+    input wire [ROW_BITS-1:0] row,
+    input wire mb_test,
+    input wire [3:0] mb_step,
+    input wire [10:0] mb_cmd_row,
+    input wire [3:0] mb_cmd_col,
+    input wire [12:0] fn_addr,
+    input wire rc_shift,
+    input wire [REP_LEN-1:0] rep_q,
+    input wire c0_valid,
+    input wire [PCOL_BITS-1:0] c0,
+    input wire c1_valid,
+    input wire [PCOL_BITS-1:0] c1
+);
+
+  `include "fr_build.vh"
+
+  localparam R0_VALID = 2 + 2 * PCOL_BITS;
+
+  // no access outside this memory
+  a_test_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && mb_test |->
+      int'(mb_step) == STEP && int'(mb_cmd_row) < ROWS && int'(mb_cmd_col) < (1 << COL_BITS));
+  a_fn_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && !mb_test |-> int'(fn_addr) < (ROWS << COL_BITS));
+  a_phys_row :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> int'(ram_row) <= ROWS + 1);
+
+  // the one-hot column selects need c0 < c1, and c1 only with c0
+  a_skip_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && !rc_shift |-> !c1_valid || (c0_valid && c0 < c1));
+
+  // repair register moves only when the chain shifts
+  a_rep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !rc_shift |=> $stable(rep_q));
+
+  // BIRA never leaves both entries on one row, but a chain loaded by hand can.
+  // Entry 1 must then win.
+  generate
+    if (FR_HAS_ROW_REPAIR != 0) begin : g_cam
+      wire r0_valid = rep_q[R0_VALID];
+      wire [ROW_BITS-1:0] r0 = rep_q[R0_VALID+1+:ROW_BITS];
+      wire r1_valid = rep_q[R0_VALID+1+ROW_BITS];
+      wire [ROW_BITS-1:0] r1 = rep_q[R0_VALID+2+ROW_BITS+:ROW_BITS];
+
+      a_cam_entry1_wins :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ram_en && r0_valid && r1_valid && r0 == row && r1 == row |-> int'(ram_row) == ROWS + 1);
+      a_cam_entry0 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ram_en && r0_valid && r0 == row && !(r1_valid && r1 == row) |-> int'(ram_row) == ROWS);
+    end else begin : g_no_cam
+      a_row_direct :
+      assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> ram_row == {1'b0, row});
+    end
+  endgenerate
+
+endmodule
+
+bind fr_coll fr_coll_chk #(
+    .ROWS     (ROWS),
+    .ROW_BITS (ROW_BITS),
+    .COL_BITS (COL_BITS),
+    .PCOL_BITS(PCOL_BITS),
+    .STEP     (STEP),
+    .REP_LEN  (REP_LEN)
+) u_chk (.*);
