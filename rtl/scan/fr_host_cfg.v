@@ -1,0 +1,184 @@
+// CONFIG payload checker and host geometry.
+// Every CONFIG payload word is checked against the word rules and folded into
+// the sums the head needs (frame width F, frames per pattern N, enabled count,
+// smallest warm-up count). Once the last word is in, a three-stage pipeline
+// forms the PATTERN length ceil(N x F / 32), the FLUSH length and the index of
+// the ring word that a capture hold stops. Results are stable CFG_LATENCY
+// cycles after the last word and stay put until the next cfg_start.
+module fr_host_cfg (
+    clk,
+    rst_n,
+    cfg_start,
+    cfg_word_valid,
+    cfg_word,
+    geo_ok,
+    geo_frame_bits,
+    geo_frames,
+    geo_enabled,
+    geo_pattern_len,
+    geo_pattern_tail,
+    geo_flush_len,
+    geo_hold_word
+);
+
+  `include "fr_pkt.vh"
+  `include "fr_build.vh"
+
+  localparam FRAMES_W = FR_CFG_C_W + 1;
+  localparam ENABLED_W = FR_NODE_IDX_W + 1;
+  localparam PART_W = FRAMES_W + 5;
+  localparam PRODUCT_W = FRAMES_W + FR_FRAME_W_W;
+  localparam WORDS_W = PRODUCT_W - FR_WORD_BITS_W;
+  localparam HOLD_W = 8;
+  localparam FLUSH_LEN_W = 6;
+  localparam [FR_CFG_W_W-1:0] MAX_SLOT = FR_MAX_SLOT_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire cfg_start;
+  input wire cfg_word_valid;
+  input wire [FR_WORD_W-1:0] cfg_word;
+
+  output wire geo_ok;
+  output wire [FR_FRAME_W_W-1:0] geo_frame_bits;
+  output wire [FRAMES_W-1:0] geo_frames;
+  output wire [ENABLED_W-1:0] geo_enabled;
+  output wire [FR_HDR_LEN_W-1:0] geo_pattern_len;
+  output wire [FR_WORD_BITS_W-1:0] geo_pattern_tail;
+  output wire [FLUSH_LEN_W-1:0] geo_flush_len;
+  output wire [HOLD_W-1:0] geo_hold_word;
+
+  // word fields
+  wire word_en = cfg_word[FR_CFG_EN];
+  wire [FR_CFG_RSVD_W-1:0] word_rsvd = cfg_word[FR_CFG_RSVD_LSB+:FR_CFG_RSVD_W];
+  wire [FR_CFG_W_W-1:0] word_width = cfg_word[FR_CFG_W_LSB+:FR_CFG_W_W];
+  wire [FR_CFG_O_W-1:0] word_outs_code = cfg_word[FR_CFG_O_LSB+:FR_CFG_O_W];
+  wire word_cmp = cfg_word[FR_CFG_CMP];
+  wire [FR_CFG_P_W-1:0] word_warmup = cfg_word[FR_CFG_P_LSB+:FR_CFG_P_W];
+  wire [FR_CFG_C_W-1:0] word_shifts = cfg_word[FR_CFG_C_LSB+:FR_CFG_C_W];
+
+  // word rules
+  wire [FR_CFG_W_W-1:0] word_outs = {{(FR_CFG_W_W - 1) {1'b0}}, 1'b1} << word_outs_code;
+  wire [FR_CFG_W_W:0] word_cmp_min = {word_outs, 1'b1};
+  wire width_bad = (word_width == {FR_CFG_W_W{1'b0}}) || (word_width > MAX_SLOT);
+  wire normal_bad = !word_cmp && (word_outs > word_width);
+  wire compare_bad = word_cmp && ((FR_HAS_COMPARE == 0) || ({1'b0, word_width} < word_cmp_min));
+  wire enabled_bad = (word_rsvd != {FR_CFG_RSVD_W{1'b0}}) || width_bad ||
+      (word_shifts == {FR_CFG_C_W{1'b0}}) || normal_bad || compare_bad;
+  wire disabled_bad = (cfg_word != {FR_WORD_W{1'b0}});
+  wire word_bad = word_en ? enabled_bad : disabled_bad;
+
+  // stage 1: one word
+  reg word_valid_s1;
+  reg enabled_s1;
+  reg bad_s1;
+  reg [FR_CFG_W_W-1:0] width_s1;
+  reg [FR_CFG_P_W-1:0] warmup_s1;
+  reg [FRAMES_W-1:0] frames_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s1 <= 1'b0;
+    end else begin
+      word_valid_s1 <= cfg_word_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cfg_word_valid) begin
+      enabled_s1 <= word_en;
+      bad_s1 <= word_bad;
+      width_s1 <= word_width;
+      warmup_s1 <= word_warmup;
+      frames_s1 <= {1'b0, word_shifts} + {{(FRAMES_W - FR_CFG_P_W) {1'b0}}, word_warmup};
+    end
+  end
+
+  // stage 2: sums over the enabled nodes
+  reg acc_bad_q;
+  reg [FR_FRAME_W_W-1:0] acc_bits_q;
+  reg [FRAMES_W-1:0] acc_frames_q;
+  reg [ENABLED_W-1:0] acc_enabled_q;
+  reg [FR_CFG_P_W-1:0] acc_min_warmup_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_bad_q <= 1'b0;
+      acc_bits_q <= {FR_FRAME_W_W{1'b0}};
+      acc_frames_q <= {FRAMES_W{1'b0}};
+      acc_enabled_q <= {ENABLED_W{1'b0}};
+      acc_min_warmup_q <= {FR_CFG_P_W{1'b1}};
+    end else if (cfg_start) begin
+      acc_bad_q <= 1'b0;
+      acc_bits_q <= {FR_FRAME_W_W{1'b0}};
+      acc_frames_q <= {FRAMES_W{1'b0}};
+      acc_enabled_q <= {ENABLED_W{1'b0}};
+      acc_min_warmup_q <= {FR_CFG_P_W{1'b1}};
+    end else if (word_valid_s1) begin
+      acc_bad_q <= acc_bad_q | bad_s1;
+      if (enabled_s1) begin
+        acc_bits_q <= acc_bits_q + {{(FR_FRAME_W_W - FR_CFG_W_W) {1'b0}}, width_s1};
+        acc_enabled_q <= acc_enabled_q + {{(ENABLED_W - 1) {1'b0}}, 1'b1};
+        if (frames_s1 > acc_frames_q) acc_frames_q <= frames_s1;
+        if (warmup_s1 < acc_min_warmup_q) acc_min_warmup_q <= warmup_s1;
+      end
+    end
+  end
+
+  // multiply stage 1: N x F as two 5-bit partial products, and the hold word parts
+  wire stream_frames = (acc_bits_q >= FR_PACE_BITS);
+  wire [2:0] frame_words = acc_bits_q[6:5] + {2'b00, (acc_bits_q[4:0] != 5'd0)};
+
+  reg [PART_W-1:0] mul_low_q;
+  reg [PART_W-1:0] mul_high_q;
+  // The low bits of the hold product fall away in the floor to words.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FR_CFG_P_W+FR_FRAME_W_W-2:0] mul_hold_bits_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [FR_CFG_P_W+2:0] mul_hold_words_q;
+  reg mul_stream_q;
+
+  always @(posedge clk) begin
+    mul_low_q <= acc_frames_q * acc_bits_q[4:0];
+    mul_high_q <= acc_frames_q * acc_bits_q[9:5];
+    mul_hold_bits_q <= acc_min_warmup_q * acc_bits_q;
+    mul_hold_words_q <= acc_min_warmup_q * frame_words;
+    mul_stream_q <= stream_frames;
+  end
+
+  // multiply stage 2: sum the partial products
+  reg [PRODUCT_W-1:0] product_q;
+  reg [HOLD_W-1:0] hold_word_q;
+
+  always @(posedge clk) begin
+    product_q <= {{(PRODUCT_W - PART_W) {1'b0}}, mul_low_q} +
+        {mul_high_q, {(PRODUCT_W - PART_W) {1'b0}}};
+    hold_word_q <= mul_stream_q ? mul_hold_bits_q[FR_WORD_BITS_W+:HOLD_W] :
+        {{(HOLD_W - FR_CFG_P_W - 3) {1'b0}}, mul_hold_words_q};
+  end
+
+  // multiply stage 3: round up to words
+  reg [WORDS_W-1:0] pattern_words_q;
+  reg [FR_WORD_BITS_W-1:0] pattern_tail_q;
+  reg [FLUSH_LEN_W-1:0] flush_len_q;
+
+
+  always @(posedge clk) begin
+    pattern_words_q <= product_q[PRODUCT_W-1:FR_WORD_BITS_W] +
+        {{(WORDS_W - 1) {1'b0}}, (product_q[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})};
+    pattern_tail_q <= product_q[FR_WORD_BITS_W-1:0];
+    flush_len_q <= acc_bits_q[FR_FRAME_W_W-1:4] + {5'd0, (acc_bits_q[3:0] != 4'd0)};
+  end
+
+  assign geo_ok = !acc_bad_q && (acc_enabled_q != {ENABLED_W{1'b0}}) &&
+      (pattern_words_q[WORDS_W-1:FR_HDR_LEN_W] == {(WORDS_W - FR_HDR_LEN_W) {1'b0}});
+  assign geo_frame_bits = acc_bits_q;
+  assign geo_frames = acc_frames_q;
+  assign geo_enabled = acc_enabled_q;
+  assign geo_pattern_len = pattern_words_q[FR_HDR_LEN_W-1:0];
+  assign geo_pattern_tail = pattern_tail_q;
+  assign geo_flush_len = flush_len_q;
+  assign geo_hold_word = hold_word_q;
+
+endmodule

@@ -1,0 +1,127 @@
+// Pad input register, header pre-checks and a four-word input queue.
+// Each accepted word is registered as it comes off the pads, checked as if it
+// were a header (CRC-8, opcode and flags) and queued with the results, so the
+// head decides on registered flags. Ready is registered and counts the word in
+// the input register, so a full queue never drops a word.
+module fr_host_in (
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_data,
+    queue_pop,
+    queue_valid,
+    queue_word,
+    queue_crc_ok,
+    queue_format_ok
+);
+
+  `include "fr_pkt.vh"
+
+  localparam IN_DEPTH = 4;
+  localparam IN_PTR_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // pads
+  input wire in_valid;
+  output wire in_ready;
+  input wire [FR_WORD_W-1:0] in_data;
+
+  // head side
+  input wire queue_pop;
+  output wire queue_valid;
+  output wire [FR_WORD_W-1:0] queue_word;
+  output wire queue_crc_ok;
+  output wire queue_format_ok;
+
+  function [FR_HDR_CRC_W-1:0] header_crc;
+    input [FR_WORD_W-FR_HDR_LEN_LSB-1:0] bits;
+    reg [FR_HDR_CRC_W-1:0] state;
+    reg feedback;
+    integer i;
+    begin
+      state = FR_CRC8_INIT;
+      for (i = FR_WORD_W - FR_HDR_LEN_LSB - 1; i >= 0; i = i - 1) begin
+        feedback = state[FR_HDR_CRC_W-1] ^ bits[i];
+        state = {state[FR_HDR_CRC_W-2:0], 1'b0} ^ (feedback ? FR_CRC8_POLY : {FR_HDR_CRC_W{1'b0}});
+      end
+      header_crc = state;
+    end
+  endfunction
+
+  // pad input register
+  reg in_ready_q;
+  reg in_word_valid_q;
+  reg [FR_WORD_W-1:0] in_word_q;
+
+  wire in_take = in_valid && in_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_word_valid_q <= 1'b0;
+    end else begin
+      in_word_valid_q <= in_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_take) in_word_q <= in_data;
+  end
+
+  // header checks that do not depend on the geometry
+  wire [FR_HDR_OP_W-1:0] in_opcode = in_word_q[FR_HDR_OP_LSB+:FR_HDR_OP_W];
+  wire [FR_HDR_FLAGS_W-1:0] in_flags = in_word_q[FR_HDR_FLAGS_LSB+:FR_HDR_FLAGS_W];
+  wire in_crc_ok = (header_crc(
+      in_word_q[FR_WORD_W-1:FR_HDR_LEN_LSB]
+  ) == in_word_q[FR_HDR_CRC_LSB+:FR_HDR_CRC_W]);
+  wire in_opcode_known = (in_opcode >= FR_OP_CONFIG) && (in_opcode <= FR_OP_CLEAR);
+  wire in_flags_ok = (in_opcode == FR_OP_PATTERN) ?
+      ((in_flags & ~FR_FLAGS_PATTERN_MASK) == {FR_HDR_FLAGS_W{1'b0}}) :
+      (in_flags == {FR_HDR_FLAGS_W{1'b0}});
+  wire in_format_ok = in_opcode_known && in_flags_ok;
+
+  // queue
+  reg [FR_WORD_W-1:0] fifo_data_q[0:IN_DEPTH-1];
+  reg fifo_crc_ok_q[0:IN_DEPTH-1];
+  reg fifo_format_ok_q[0:IN_DEPTH-1];
+  reg [IN_PTR_W-1:0] fifo_wr_q;
+  reg [IN_PTR_W-1:0] fifo_rd_q;
+  reg [IN_PTR_W:0] fifo_count_q;
+
+  wire [IN_PTR_W:0] fifo_count_d = fifo_count_q + {{IN_PTR_W{1'b0}}, in_word_valid_q} -
+      {{IN_PTR_W{1'b0}}, queue_pop};
+  // Ready ignores this cycle's pop, which keeps the take logic off the ready path.
+  wire [IN_PTR_W:0] fifo_used_d = fifo_count_q + {{IN_PTR_W{1'b0}}, in_word_valid_q} +
+      {{IN_PTR_W{1'b0}}, in_take};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_q <= {IN_PTR_W{1'b0}};
+      fifo_rd_q <= {IN_PTR_W{1'b0}};
+      fifo_count_q <= {(IN_PTR_W + 1) {1'b0}};
+      in_ready_q <= 1'b0;
+    end else begin
+      if (in_word_valid_q) fifo_wr_q <= fifo_wr_q + 1'b1;
+      if (queue_pop) fifo_rd_q <= fifo_rd_q + 1'b1;
+      fifo_count_q <= fifo_count_d;
+      in_ready_q   <= (fifo_used_d < IN_DEPTH);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_word_valid_q) begin
+      fifo_data_q[fifo_wr_q] <= in_word_q;
+      fifo_crc_ok_q[fifo_wr_q] <= in_crc_ok;
+      fifo_format_ok_q[fifo_wr_q] <= in_format_ok;
+    end
+  end
+
+  assign in_ready = in_ready_q;
+  assign queue_valid = (fifo_count_q != {(IN_PTR_W + 1) {1'b0}});
+  assign queue_word = fifo_data_q[fifo_rd_q];
+  assign queue_crc_ok = fifo_crc_ok_q[fifo_rd_q];
+  assign queue_format_ok = fifo_format_ok_q[fifo_rd_q];
+
+endmodule
