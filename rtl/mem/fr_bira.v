@@ -89,7 +89,6 @@ module fr_bira (
   localparam [FR_MAX_STEPS-1:0] STEP_IDLE = step_idle_table(0);
   localparam [WIDTH_W*FR_MAX_STEPS-1:0] STEP_WIDTH = step_width_table(0);
 
-  integer i;
 
   reg [2:0] state;
   reg idle;
@@ -141,7 +140,8 @@ module fr_bira (
   reg [COLS-1:0] first_shift;
   reg [COLS-1:0] mapped_bits;
 
-  always @(*) begin
+  always @(*) begin : c_logical_bits
+    integer i;
     logical_bits = {COLS{1'b0}};
     for (i = 0; i < FR_DATA_MAX; i = i + 1) begin
       logical_bits[i] = gf_bits[i] & (i[WIDTH_W-1:0] < map_width);
@@ -279,10 +279,11 @@ module fr_bira (
   reg [COLS-1:0] skip_above;
   reg [FR_PCOL_W-1:0] skip_low;
   reg [FR_PCOL_W-1:0] skip_high;
-  integer step;
   assign skip_all = new_skip | col_pick;
 
-  always @(*) begin
+  always @(*) begin : c_skip_below
+    integer i;
+    integer step;
     skip_below = skip_all << 1;
     skip_above = skip_all >> 1;
     for (step = 1; step < COLS; step = step * 2) begin
@@ -300,7 +301,8 @@ module fr_bira (
   // final picks take the lowest free good spares in pick order
   reg [FR_ROW_W-1:0] pick_row_first;
   reg [FR_ROW_W-1:0] pick_row_second;
-  always @(*) begin
+  always @(*) begin : c_pick_row_first
+    integer i;
     pick_row_first  = {FR_ROW_W{1'b0}};
     pick_row_second = {FR_ROW_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -340,7 +342,8 @@ module fr_bira (
   reg keep_row0;
   reg keep_row1;
 
-  always @(*) begin
+  always @(*) begin : c_skip_list
+    integer i;
     skip_list[0] = old_c0;
     skip_list[1] = old_c1;
     skip_list[2] = build_skip_low;

@@ -43,9 +43,6 @@ module fr_bira_alloc (
   output reg [SLOTS-1:0] row_pick_second;
   output reg [COLS-1:0] col_pick;
 
-  integer i;
-  integer j;
-  integer step;
 
   reg busy;
   reg pick_phase;
@@ -61,7 +58,9 @@ module fr_bira_alloc (
   reg [SLOTS-1:0] first_uncovered;
   reg older_uncovered;
 
-  always @(*) begin
+  always @(*) begin : c_uncovered
+    integer i;
+    integer j;
     for (i = 0; i < SLOTS; i = i + 1) begin
       uncovered[i] = slot_valid[i] & ~row_covered[i] & (|(slot_bits[i*COLS+:COLS] & ~col_pick));
     end
@@ -79,7 +78,9 @@ module fr_bira_alloc (
   reg [COLS-1:0] below;
   reg [COLS-1:0] lowest_col;
 
-  always @(*) begin
+  always @(*) begin : c_target_cols
+    integer i;
+    integer step;
     target_cols = {COLS{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       target_cols = target_cols | ({COLS{target[i]}} & slot_bits[i*COLS+:COLS]);

@@ -14,12 +14,12 @@ module fr_bira_cnt (
 
   reg [2*LEAVES-1:0] node;
   reg [2:0] sum;
-  integer level;
-  integer i;
 
   // Each pass halves the node list in place; node i reads 2i and 2i+1 before
   // anything at or above them is overwritten.
-  always @(*) begin
+  always @(*) begin : c_node
+    integer level;
+    integer i;
     node = {2 * LEAVES{1'b0}};
     for (i = 0; i < WIDTH; i = i + 1) node[2*i] = bits[i];
     for (level = 0; level < LEVELS; level = level + 1) begin

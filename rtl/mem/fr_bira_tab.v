@@ -67,9 +67,6 @@ module fr_bira_tab (
   output reg unrepairable;
   output wire settled;
 
-  integer i;
-  integer j;
-  integer step;
   genvar g;
 
   // fail merged last cycle, not yet confirmed
@@ -135,7 +132,9 @@ module fr_bira_tab (
   reg [ROW_W-1:0] row_second;
   reg older_taken;
 
-  always @(*) begin
+  always @(*) begin : c_take_order
+    integer i;
+    integer j;
     for (i = 0; i < SLOTS; i = i + 1) begin
       older_taken = 1'b0;
       for (j = 0; j < SLOTS; j = j + 1) begin
@@ -206,7 +205,8 @@ module fr_bira_tab (
   reg seen_free;
   reg [COLS-1:0] match_bits;
 
-  always @(*) begin
+  always @(*) begin : c_row_match
+    integer i;
     seen_free  = 1'b0;
     match_bits = {COLS{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -239,7 +239,8 @@ module fr_bira_tab (
   wire overflow;
   wire back_out;
 
-  always @(*) begin
+  always @(*) begin : c_others
+    integer i;
     others_count = 3'd0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       others_count = others_count + {2'b00, slot_valid[i] & ~(ev_valid & ev_created & ev_slot[i])};
@@ -260,7 +261,8 @@ module fr_bira_tab (
   reg [SLOTS*COLS-1:0] kept_bits;
   reg [SLOTS-1:0] kept_any;
 
-  always @(*) begin
+  always @(*) begin : c_kept
+    integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
       kept_bits[i*COLS+:COLS] = slot_bits[i*COLS+:COLS] & ~({COLS{restore[i]}} & ev_added) &
           ~col_take;
@@ -299,7 +301,8 @@ module fr_bira_tab (
     end
     for (g = 0; g < COLS; g = g + 1) begin : g_vote
       reg [2:0] votes;
-      always @(*) begin
+      always @(*) begin : c_votes
+        integer i;
         votes = 3'd0;
         for (i = 0; i < SLOTS; i = i + 1) votes = votes + {2'b00, count_cols[i*COLS+g] & keep[i]};
         if (ev_kept && ev_added[g] && !col_take[g]) votes = votes - 3'd1;
@@ -309,7 +312,8 @@ module fr_bira_tab (
   endgenerate
 
   // lowest violating column, ready for the next decision
-  always @(*) begin
+  always @(*) begin : c_col_below
+    integer step;
     col_below_d = col_violate_d << 1;
     for (step = 1; step < COLS; step = step * 2) col_below_d = col_below_d | (col_below_d << step);
   end
@@ -317,7 +321,9 @@ module fr_bira_tab (
   assign settled = unrepairable | (~in_valid & ~ev_valid & ~retry_valid & queue_empty & ~take);
 
   // control state
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : s_control
+    integer i;
+    integer j;
     if (!rst_n) begin
       slot_valid <= {SLOTS{1'b0}};
       slot_older <= {SLOTS * SLOTS{1'b0}};
@@ -407,7 +413,8 @@ module fr_bira_tab (
   end
 
   // table contents
-  always @(posedge clk) begin
+  always @(posedge clk) begin : s_contents
+    integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (create_slot[i]) begin
         slot_bits[i*COLS+:COLS]  <= merge_cols;
