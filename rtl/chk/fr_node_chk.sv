@@ -21,7 +21,9 @@ module fr_node_chk (
     input logic       slot_go_q,
     input logic       go_shift,
     input logic       pkt_discard_q,
-    input logic [1:0] pend_valid_q
+    input logic [1:0] pend_valid_q,
+    input logic       mask_all_q,
+    input logic       mask_none_q
 );
 
   localparam int LAG = 2;
@@ -85,6 +87,9 @@ module fr_node_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       pending <= 3'(LAG) && pending == 3'(pend_valid_q[0]) + 3'(pend_valid_q[1]));
 
+  a_mask_flags_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
+
   a_payload_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) (slot_start | slot_finish) |-> ri_valid);
 
@@ -112,5 +117,7 @@ bind fr_node fr_node_chk u_chk (
     .slot_go_q     (slot_go_q),
     .go_shift      (go_shift),
     .pkt_discard_q (pkt_discard_q),
-    .pend_valid_q  (pend_valid_q)
+    .pend_valid_q  (pend_valid_q),
+    .mask_all_q    (mask_all_q),
+    .mask_none_q   (mask_none_q)
 );

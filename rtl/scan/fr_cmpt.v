@@ -8,6 +8,8 @@ module fr_cmpt (
     clk,
     mask_load,
     mask_data,
+    mask_all,
+    mask_none,
     chain_out,
     outs_code,
     response,
@@ -22,11 +24,18 @@ module fr_cmpt (
 
   localparam HALF = FR_CHAINS / 2;
 
+  // A compare slot holds I + 2 x O <= 16 bits with I >= 1, so it has at most
+  // 4 outputs and at most 14 stimulus bits.
+  localparam COMPARE_OUTS = 4;
+  localparam STIM_W = 4;
+
   input wire clk;
 
   // chain mask load, one enable per 32-chain half
   input wire [1:0] mask_load;
   input wire [HALF-1:0] mask_data;
+  input wire mask_all;
+  input wire mask_none;
 
   input wire [FR_CHAINS-1:0] chain_out;
   input wire [FR_CFG_O_W-1:0] outs_code;
@@ -34,8 +43,8 @@ module fr_cmpt (
 
   // compare of a held response against one slot
   input wire [FR_MAX_SLOT_W-1:0] cmp_slot;
-  input wire [FR_SLOT_W_W-1:0] cmp_stim_width;
-  input wire [FR_CMPT_OUTS-1:0] cmp_response;
+  input wire [STIM_W-1:0] cmp_stim_width;
+  input wire [COMPARE_OUTS-1:0] cmp_response;
   output wire cmp_fail;
 
   reg [HALF-1:0] mask_low_q;
@@ -64,8 +73,8 @@ module fr_cmpt (
       .gclk       (mask_high_clk)
   );
 
-  // The masks need no reset: an unconfigured node never shifts, and the
-  // CONFIG that configures it loads all ones.
+  // The masks need no reset because mask_all hides them until the first good
+  // MASK has loaded both halves.
   always @(posedge mask_low_clk) begin
     mask_low_q <= mask_data;
   end
@@ -74,7 +83,7 @@ module fr_cmpt (
     mask_high_q <= mask_data;
   end
 
-  assign observed = chain_out & {mask_high_q, mask_low_q};
+  assign observed = chain_out & ({mask_high_q, mask_low_q} | {FR_CHAINS{mask_all}});
 
   // chain c goes to group c mod 8
   always @(*) begin
@@ -89,27 +98,28 @@ module fr_cmpt (
   assign fold2 = fold4[1:0] ^ fold4[3:2];
   assign fold1 = fold2[0] ^ fold2[1];
 
-  assign response = (
+  // a failed MASK masks every chain
+  assign response = {FR_CMPT_OUTS{!mask_none}} & (
       (outs_code == 2'd0) ? {7'd0, fold1} :
       (outs_code == 2'd1) ? {6'd0, fold2} :
       (outs_code == 2'd2) ? {4'd0, fold4} : group_x);
 
   generate
     if (FR_HAS_COMPARE) begin : g_compare
-      wire [FR_MAX_SLOT_W-1:0] fields;
-      reg  [ FR_CMPT_OUTS-1:0] expected;
-      reg  [ FR_CMPT_OUTS-1:0] care;
+      wire [2*COMPARE_OUTS-1:0] fields;
+      wire [FR_MAX_SLOT_W-2*COMPARE_OUTS-1:0] unused_fields;
+      wire [COMPARE_OUTS-1:0] expected;
+      reg [COMPARE_OUTS-1:0] care;
 
       // expected bits follow the stimulus, mask bits follow the expected
-      assign fields = cmp_slot >> cmp_stim_width;
+      assign {unused_fields, fields} = cmp_slot >> cmp_stim_width;
+      assign expected = fields[COMPARE_OUTS-1:0];
 
       always @(*) begin
-        expected = fields[FR_CMPT_OUTS-1:0];
         case (outs_code)
-          2'd0: care = {7'd0, fields[1]};
-          2'd1: care = {6'd0, fields[3:2]};
-          2'd2: care = {4'd0, fields[7:4]};
-          default: care = fields[15:8];
+          2'd0: care = {3'd0, fields[1]};
+          2'd1: care = {2'd0, fields[3:2]};
+          default: care = fields[7:4];
         endcase
       end
 

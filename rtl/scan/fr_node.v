@@ -60,6 +60,8 @@ module fr_node (
   localparam SKIP_W = FR_FRAME_W_W - FR_WORD_BITS_W;
   localparam PAT_NUM_W = FR_NST_PAT_W;
   localparam SHIFT_NUM_W = FR_NST_SHIFT_W;
+  localparam COMPARE_OUTS = 4;
+  localparam COMPARE_STIM_W = 4;
 
   // thermometer code, bit b set when b < value
   function automatic [FR_WORD_W-1:0] thermo;
@@ -362,7 +364,7 @@ module fr_node (
   wire [FR_INJECTORS-1:0] inject_low = slot_merged[FR_INJECTORS-1:0] & stim_code[FR_INJECTORS-1:0];
   wire [FR_INJECTORS-1:0] inject_high = slot_q[FR_MAX_SLOT_W-1:FR_INJECTORS]
       & stim_code[FR_MAX_SLOT_W-1:FR_INJECTORS];
-  wire [FR_INJECTORS-1:0] inject = (second_q ? inject_high : inject_low) & {FR_INJECTORS{!pkt_unload_q}};
+  wire [FR_INJECTORS-1:0] inject = second_q ? inject_high : inject_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,10 +378,14 @@ module fr_node (
     end
   end
 
+  // An unload-only PATTERN never steps, so the ring keeps the zero of its
+  // header and the chains shift in zeros.
+  wire ring_step = (step_now | second_q) & !pkt_unload_q;
+
   fr_dcmp u_dcmp (
       .clk     (clk),
       .restart (word_header & (header_op == FR_OP_PATTERN)),
-      .step    (step_now | second_q),
+      .step    (ring_step),
       .inject  (inject),
       .chain_in(core_si)
   );
@@ -387,14 +393,25 @@ module fr_node (
   assign core_shift = core_shift_q;
 
   // chain masks
+  // CONFIG and a failed MASK set the whole mask at once through two flags, so
+  // the mask registers only ever load ring data.
   wire mask_word = word_payload & pkt_mask_q & node_on & (word_index_q[INDEX_W-1:1] == rank_q);
-  wire mask_fill = trailer_commit & pkt_config_q;
-  wire mask_block = trailer_abort & pkt_mask_q;
-  wire [FR_WORD_W-1:0] mask_data = (ri_data & {FR_WORD_W{!mask_block}}) | {FR_WORD_W{mask_fill}};
-  wire [1:0] mask_load = {
-    mask_fill | mask_block | (mask_word & word_index_q[0]),
-    mask_fill | mask_block | (mask_word & !word_index_q[0])
-  };
+  wire [1:0] mask_load = {mask_word & word_index_q[0], mask_word & !word_index_q[0]};
+  reg mask_all_q;
+  reg mask_none_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_all_q  <= 1'b1;
+      mask_none_q <= 1'b0;
+    end else if (trailer_commit & pkt_config_q) begin
+      mask_all_q  <= 1'b1;
+      mask_none_q <= 1'b0;
+    end else if (word_trailer & pkt_mask_q) begin
+      mask_all_q  <= 1'b0;
+      mask_none_q <= !ri_commit;
+    end
+  end
 
   // pending responses, entry 1 the older
   reg [1:0] pend_valid_q;
@@ -436,13 +453,15 @@ module fr_node (
   fr_cmpt u_cmpt (
       .clk           (clk),
       .mask_load     (mask_load),
-      .mask_data     (mask_data),
+      .mask_data     (ri_data),
+      .mask_all      (mask_all_q),
+      .mask_none     (mask_none_q),
       .chain_out     (core_so),
       .outs_code     (outs_q),
       .response      (response),
       .cmp_slot      (slot_q),
-      .cmp_stim_width(stim_width),
-      .cmp_response  (resp_old_q),
+      .cmp_stim_width(stim_width[COMPARE_STIM_W-1:0]),
+      .cmp_response  (resp_old_q[COMPARE_OUTS-1:0]),
       .cmp_fail      (cmp_fail)
   );
 
@@ -506,12 +525,9 @@ module fr_node (
         fail_shift_q   <= shift_old_q;
       end
 
-      // the first-fail fields are only meaningful while the sticky bit is set
+      // sticky fail and first failing compare
       assign status_word = {
-        fail_q,
-        {(FR_NST_FAIL - FR_NST_PAT_LSB - PAT_NUM_W) {1'b0}},
-        fail_pattern_q & {PAT_NUM_W{fail_q}},
-        fail_shift_q & {SHIFT_NUM_W{fail_q}}
+        1'b1, {(FR_NST_FAIL - FR_NST_PAT_LSB - PAT_NUM_W) {1'b0}}, fail_pattern_q, fail_shift_q
       };
       assign node_fail = fail_q;
     end else begin : g_no_status
@@ -551,8 +567,12 @@ module fr_node (
     end
   end
 
-  wire [FR_WORD_W-1:0] ring_data_d = status_hit ? status_word : (ri_data & ~region)
+  wire [FR_WORD_W-1:0] slot_data = (ri_data & ~region)
       | ({(FR_WORD_W / FR_CMPT_OUTS) {resp_turned}} & resp_window & region);
+
+  // A clear sticky fail returns an all-zero STATUS word.
+  wire [FR_WORD_W-1:0] ring_data_d = ({FR_WORD_W{status_hit & node_fail}} & status_word)
+      | ({FR_WORD_W{!status_hit}} & slot_data);
 
   // ring stage
   reg ro_valid_q;
