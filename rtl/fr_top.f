@@ -6,12 +6,29 @@ rtl/wrap/fr_cg.v
 rtl/wrap/fr_ram.v
 rtl/wrap/fr_ram_array.v
 rtl/scan/fr_host.v
+rtl/scan/fr_host_in.v
+rtl/scan/fr_host_pack.v
+rtl/scan/fr_host_crc16.v
+rtl/scan/fr_host_cfg.v
+rtl/scan/fr_host_tail.v
+rtl/scan/fr_host_status.v
 rtl/scan/fr_node.v
+rtl/scan/fr_dcmp.v
+rtl/scan/fr_cmpt.v
 rtl/scan/fr_cap.v
 rtl/mem/fr_mbist.v
+rtl/mem/fr_coll_therm.v
+rtl/mem/fr_coll_skip.v
 rtl/mem/fr_coll.v
 rtl/mem/fr_grp.v
+rtl/mem/fr_bira_cnt.v
+rtl/mem/fr_bira_tab.v
+rtl/mem/fr_bira_alloc.v
 rtl/mem/fr_bira.v
+rtl/mem/fr_fuse_otp.v
+rtl/mem/fr_fuse_chain.v
+rtl/mem/fr_fuse_seq.v
 rtl/mem/fr_fuse.v
+rtl/tap/fr_tap_segnet.v
 rtl/tap/fr_tap.v
 rtl/top/fr_top.v

@@ -1,3 +1,11 @@
 `verilator_config
 // The localparam include files are shared whole, and each module uses only some of their fields.
 lint_off -rule UNUSEDPARAM
+// The clock gate holds the one intended latch of the design.
+lint_off -rule LATCH -file "*fr_cg.v"
+// Functional write data is packed at 144 bits per memory, and narrower memories leave the top bits unused.
+lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*mem_wdata*"
+// The capture busy flag is read through the capture segment, not at the top.
+lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*cap_busy*"
+// The bound checkers sample the resets in disable iff, which Verilator counts as a synchronous use.
+lint_off -rule SYNCASYNCNET

@@ -25,29 +25,34 @@ module fr_coll_chk #(
     input wire [PCOL_BITS-1:0] c1
 );
 
+  // checks start at the first reset, since the state before it is random
+  logic reset_seen_q = 1'b0;
+  always @(negedge rst_n) reset_seen_q <= 1'b1;
+  wire checking = rst_n && reset_seen_q;
+
   `include "fr_build.vh"
 
   localparam R0_VALID = 2 + 2 * PCOL_BITS;
 
   // no access outside this memory
   a_test_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ram_en && mb_test |->
       int'(mb_step) == STEP && int'(mb_cmd_row) < ROWS && int'(mb_cmd_col) < (1 << COL_BITS));
   a_fn_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ram_en && !mb_test |-> int'(fn_addr) < (ROWS << COL_BITS));
   a_phys_row :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> int'(ram_row) <= ROWS + 1);
+  assert property (@(posedge clk) disable iff (!checking) ram_en |-> int'(ram_row) <= ROWS + 1);
 
   // the one-hot column selects need c0 < c1, and c1 only with c0
   a_skip_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ram_en && !rc_shift |-> !c1_valid || (c0_valid && c0 < c1));
 
   // repair register moves only when the chain shifts
   a_rep_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !rc_shift |=> $stable(rep_q));
+  assert property (@(posedge clk) disable iff (!checking) !rc_shift |=> $stable(rep_q));
 
   // BIRA never leaves both entries on one row, but a chain loaded by hand can.
   // Entry 1 must then win.
@@ -59,14 +64,14 @@ module fr_coll_chk #(
       wire [ROW_BITS-1:0] r1 = rep_q[R0_VALID+2+ROW_BITS+:ROW_BITS];
 
       a_cam_entry1_wins :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           ram_en && r0_valid && r1_valid && r0 == row && r1 == row |-> int'(ram_row) == ROWS + 1);
       a_cam_entry0 :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           ram_en && r0_valid && r0 == row && !(r1_valid && r1 == row) |-> int'(ram_row) == ROWS);
     end else begin : g_no_cam
       a_row_direct :
-      assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> ram_row == {1'b0, row});
+      assert property (@(posedge clk) disable iff (!checking) ram_en |-> ram_row == {1'b0, row});
     end
   endgenerate
 

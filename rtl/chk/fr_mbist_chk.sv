@@ -25,23 +25,28 @@ module fr_mbist_chk (
     input wire rd2_flip_q
 );
 
+  // checks start at the first reset, since the state before it is random
+  logic reset_seen_q = 1'b0;
+  always @(negedge rst_n) reset_seen_q <= 1'b1;
+  wire checking = rst_n && reset_seen_q;
+
   // one operation per cycle, no bubble inside a program
   a_issue_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> mb_cmd_en);
+  assert property (@(posedge clk) disable iff (!checking) issue |=> mb_cmd_en);
   a_idle_no_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) !issue |=> !mb_cmd_en);
+  assert property (@(posedge clk) disable iff (!checking) !issue |=> !mb_cmd_en);
   a_no_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && !program_done |=> issue);
+  assert property (@(posedge clk) disable iff (!checking) issue && !program_done |=> issue);
   a_cmd_in_test :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_cmd_en |-> mb_test);
+  assert property (@(posedge clk) disable iff (!checking) mb_cmd_en |-> mb_test);
 
   // delayed copies
   a_rd1_en :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_cmd_en && !mb_cmd_we |=> mb_rd1_en);
+  assert property (@(posedge clk) disable iff (!checking) mb_cmd_en && !mb_cmd_we |=> mb_rd1_en);
   a_rd1_only_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mb_cmd_en && !mb_cmd_we) |=> !mb_rd1_en);
+  assert property (@(posedge clk) disable iff (!checking) !(mb_cmd_en && !mb_cmd_we) |=> !mb_rd1_en);
   a_rd1_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       mb_cmd_en && !mb_cmd_we |=> mb_rd1_row == $past(
       mb_cmd_row
   ) && mb_rd1_col == $past(
@@ -50,7 +55,7 @@ module fr_mbist_chk (
       cmd_flip_q
   ));
   a_rd2_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> mb_rd2_en == $past(
+  assert property (@(posedge clk) disable iff (!checking) 1'b1 |=> mb_rd2_en == $past(
       mb_rd1_en
   ) && mb_rd2_row == $past(
       mb_rd1_row
@@ -62,17 +67,17 @@ module fr_mbist_chk (
 
   // run state and pulses
   a_test_is_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_test == busy_q);
+  assert property (@(posedge clk) disable iff (!checking) mb_test == busy_q);
   a_busy_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !(busy_q && done_q));
+  assert property (@(posedge clk) disable iff (!checking) !(busy_q && done_q));
   a_run_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_run_start |=> !mb_run_start);
+  assert property (@(posedge clk) disable iff (!checking) mb_run_start |=> !mb_run_start);
   a_step_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_step_start |=> !mb_step_start);
+  assert property (@(posedge clk) disable iff (!checking) mb_step_start |=> !mb_step_start);
   a_step_end_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mb_step_end |=> !mb_step_end);
+  assert property (@(posedge clk) disable iff (!checking) mb_step_end |=> !mb_step_end);
   a_step_end_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       mb_step_end |-> !mb_cmd_en && !mb_rd1_en && !mb_rd2_en);
 
 endmodule
