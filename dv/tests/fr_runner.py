@@ -88,11 +88,12 @@ def run(build_dir, toplevel, test_module, seed=1, testcase=None, extra_env=None)
     return runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=build_dir,
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=extra_env or {},
-        results_xml=f"results_{test_module}.xml",
+        results_xml=str(Path(build_dir) / f"results_{test_module}.xml"),
     )

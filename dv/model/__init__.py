@@ -1,0 +1,1 @@
+# Transaction models of the scan delivery and memory repair halves

@@ -1,0 +1,927 @@
+# Scan delivery transaction model
+import random
+import re
+from collections import deque
+from dataclasses import dataclass
+from pathlib import Path
+
+import galois
+import numpy as np
+
+GF2 = galois.GF(2)
+ROOT = Path(__file__).resolve().parents[2]
+
+WORD_BITS = 32
+WORD_MASK = 0xFFFF_FFFF
+CHAINS = 64
+CHAIN_MASK = (1 << CHAINS) - 1
+RING_BITS = 48
+RING_MASK = (1 << RING_BITS) - 1
+INJECTORS = 8
+LAG = 2
+SHIFT_SPACING = 4
+PACE_BITS = 128
+MAX_SLOT = 16
+PATTERN_SATURATE = 4095
+
+# opcodes
+CONFIG = 1
+MASK = 2
+PATTERN = 3
+FLUSH = 4
+STATUS = 5
+CLEAR = 6
+OPCODES = (CONFIG, MASK, PATTERN, FLUSH, STATUS, CLEAR)
+
+# PATTERN flags
+FLAG_CAPTURE = 1
+FLAG_UNLOAD_ONLY = 2
+FLAG_DISCARD = 4
+
+# trailer status bits
+ST_COMMIT = 1 << 0
+ST_CRC_ERR = 1 << 1
+ST_DROPPED = 1 << 2
+ST_RESYNC = 1 << 3
+ST_UNCONFIGURED = 1 << 4
+ST_CAP_FAULT = 1 << 5
+
+# drop counters
+DROP_HDR_CRC = 0
+DROP_LENGTH = 1
+DROP_PAYLOAD_CRC = 2
+DROP_CFG_REJECT = 3
+DROP_UNCONFIGURED = 4
+DROP_RESYNC = 5
+DROP_CAUSES = 6
+DROP_SATURATE = 255
+
+
+class ModelError(Exception):
+    pass
+
+
+# CRCs
+
+def crc8(value24):
+    crc = 0xFF
+    for bit in range(23, -1, -1):
+        feedback = ((crc >> 7) & 1) ^ ((value24 >> bit) & 1)
+        crc = (crc << 1) & 0xFF
+        if feedback:
+            crc ^= 0x07
+    return crc
+
+
+def crc16(words, crc=0xFFFF):
+    for word in words:
+        for bit in range(31, -1, -1):
+            feedback = ((crc >> 15) & 1) ^ ((word >> bit) & 1)
+            crc = (crc << 1) & 0xFFFF
+            if feedback:
+                crc ^= 0x1021
+    return crc
+
+
+# header and trailer
+
+def header(opcode, flags, length):
+    value24 = ((opcode & 0xF) << 20) | ((flags & 0xF) << 16) | (length & 0xFFFF)
+    return (value24 << 8) | crc8(value24)
+
+
+@dataclass
+class Header:
+    opcode: int
+    flags: int
+    length: int
+    crc_ok: bool
+
+
+def decode_header(word):
+    value24 = word >> 8
+    return Header(opcode=(word >> 28) & 0xF, flags=(word >> 24) & 0xF, length=(word >> 8) & 0xFFFF,
+                  crc_ok=crc8(value24) == (word & 0xFF))
+
+
+def trailer(words, status=0):
+    return ((status & 0xFFFF) << 16) | crc16(words)
+
+
+def packet(opcode, flags=0, payload=()):
+    words = [header(opcode, flags, len(payload))] + [w & WORD_MASK for w in payload]
+    return words + [trailer(words)]
+
+
+# CONFIG words and geometry
+
+@dataclass
+class NodeConfig:
+    enabled: bool = False
+    width: int = 0
+    outputs_code: int = 0
+    compare: bool = False
+    warmup: int = 0
+    shifts: int = 0
+    reserved: int = 0
+
+    @property
+    def outputs(self):
+        return 1 << self.outputs_code
+
+    @property
+    def stimulus(self):
+        return self.width - 2 * self.outputs if self.compare else self.width
+
+    def encode(self):
+        return ((1 if self.enabled else 0) | (self.reserved & 7) << 1 | (self.width & 0x1F) << 4
+                | (self.outputs_code & 3) << 9 | (1 if self.compare else 0) << 11
+                | (self.warmup & 0xF) << 12 | (self.shifts & 0xFFFF) << 16)
+
+    @classmethod
+    def decode(cls, word):
+        return cls(enabled=bool(word & 1), reserved=(word >> 1) & 7, width=(word >> 4) & 0x1F,
+                   outputs_code=(word >> 9) & 3, compare=bool((word >> 11) & 1),
+                   warmup=(word >> 12) & 0xF, shifts=(word >> 16) & 0xFFFF)
+
+
+def normal(width, shifts, warmup=0, outputs_code=None):
+    if outputs_code is None:
+        outputs_code = min(3, max(0, width.bit_length() - 1))
+    return NodeConfig(True, width, outputs_code, False, warmup, shifts)
+
+
+def compare(stimulus, outputs_code, shifts, warmup=0):
+    return NodeConfig(True, stimulus + 2 * (1 << outputs_code), outputs_code, True, warmup, shifts)
+
+
+DISABLED = NodeConfig()
+
+
+class Geometry:
+    def __init__(self, configs):
+        self.configs = list(configs)
+        self.frame = 0
+        self.prefix = []
+        self.rank = []
+        self.enabled = []
+        for index, cfg in enumerate(self.configs):
+            self.prefix.append(self.frame)
+            self.rank.append(len(self.enabled))
+            if cfg.enabled:
+                self.enabled.append(index)
+                self.frame += cfg.width
+        self.frames = max((self.configs[n].warmup + self.configs[n].shifts for n in self.enabled), default=0)
+
+    @property
+    def pattern_words(self):
+        return -(-self.frames * self.frame // WORD_BITS)
+
+    @property
+    def flush_words(self):
+        return -(-LAG * self.frame // WORD_BITS)
+
+    @property
+    def mask_words(self):
+        return 2 * len(self.enabled)
+
+    @property
+    def ring_frame_words(self):
+        return -(-self.frame // WORD_BITS)
+
+    def payload_bits(self):
+        # bits the nodes consume from one PATTERN
+        return sum((self.configs[n].warmup + self.configs[n].shifts) * self.configs[n].width for n in self.enabled)
+
+
+def config_reject_reason(configs, has_compare=True):
+    """Return None for a good CONFIG, else the first broken rule."""
+    for cfg in configs:
+        if cfg.reserved:
+            return "reserved"
+        if not cfg.enabled:
+            if cfg.encode() != 0:
+                return "disabled not zero"
+            continue
+        if cfg.width == 0 or cfg.width > MAX_SLOT or cfg.shifts == 0:
+            return "width or shifts"
+        if cfg.compare:
+            if not has_compare:
+                return "no compare build"
+            if cfg.width < 1 + 2 * cfg.outputs:
+                return "compare width"
+        elif cfg.outputs > cfg.width:
+            return "outputs above width"
+    geometry = Geometry(configs)
+    if not geometry.enabled:
+        return "none enabled"
+    if geometry.pattern_words > 0xFFFF:
+        return "pattern length"
+    return None
+
+
+# bit streams
+
+def pack_bits(bits, nbits):
+    """Pack an int bit stream of nbits into words, bit b at bit b mod 32 of word b // 32."""
+    return [(bits >> (WORD_BITS * i)) & WORD_MASK for i in range(-(-nbits // WORD_BITS))]
+
+
+def unpack_words(words):
+    bits = 0
+    for i, word in enumerate(words):
+        bits |= (word & WORD_MASK) << (WORD_BITS * i)
+    return bits
+
+
+def field(bits, start, width):
+    return (bits >> start) & ((1 << width) - 1)
+
+
+def ring_words(words, geometry, frames):
+    """Payload words of a PATTERN or FLUSH of frames frames as the head repacks them onto the ring."""
+    if geometry.frame >= PACE_BITS:
+        return list(words)
+    stream = unpack_words(words)
+    per_frame = geometry.ring_frame_words
+    out = []
+    for k in range(frames):
+        frame_bits = field(stream, k * geometry.frame, geometry.frame)
+        out += pack_bits(frame_bits, per_frame * WORD_BITS)
+    return out
+
+
+def unring_words(ring, geometry, length):
+    """Inverse of ring_words: pack ring frames back into a continuous payload of length words."""
+    if geometry.frame >= PACE_BITS:
+        return list(ring)
+    per_frame = geometry.ring_frame_words
+    stream = 0
+    for k in range(len(ring) // per_frame):
+        frame_bits = unpack_words(ring[k * per_frame:(k + 1) * per_frame]) & ((1 << geometry.frame) - 1)
+        stream |= frame_bits << (k * geometry.frame)
+    return pack_bits(stream, length * WORD_BITS)[:length]
+
+
+# decompressor
+
+def _table_value(text, name):
+    match = re.search(name + r"\s*=\s*\d+'h([0-9a-fA-F_]+)", text)
+    if not match:
+        raise ModelError(f"{name} missing from the decompressor table")
+    return int(match.group(1).replace("_", ""), 16)
+
+
+class DecompressorTable:
+    def __init__(self, path=ROOT / "rtl/include/fr_dcmp_table.vh"):
+        text = Path(path).read_text()
+        self.feedback = _table_value(text, "FR_DCMP_FEEDBACK")
+        sites = _table_value(text, "FR_DCMP_INJ_SITES")
+        taps = _table_value(text, "FR_DCMP_PS_TAPS")
+        self.sites = [(sites >> (6 * j)) & 0x3F for j in range(INJECTORS)]
+        self.taps = [[(taps >> (18 * c + 6 * t)) & 0x3F for t in range(3)] for c in range(CHAINS)]
+        for site in self.sites + [t for chain in self.taps for t in chain]:
+            if site >= RING_BITS:
+                raise ModelError("ring bit index beyond the ring")
+        # phase shifter lookup, one table per state byte
+        self.ps_table = []
+        for byte in range(RING_BITS // 8):
+            table = [0] * 256
+            for value in range(256):
+                out = 0
+                for c in range(CHAINS):
+                    parity = 0
+                    for tap in self.taps[c]:
+                        if tap // 8 == byte:
+                            parity ^= (value >> (tap % 8)) & 1
+                    out |= parity << c
+                table[value] = out
+            self.ps_table.append(table)
+        self.inject_table = []
+        for value in range(256):
+            out = 0
+            for j in range(INJECTORS):
+                if (value >> j) & 1:
+                    out ^= 1 << self.sites[j]
+            self.inject_table.append(out)
+
+    def step(self, state, inputs):
+        top = (state >> (RING_BITS - 1)) & 1
+        nxt = ((state << 1) & RING_MASK) | top
+        if top:
+            nxt ^= self.feedback & ~1 & RING_MASK
+        return nxt ^ self.inject_table[inputs & 0xFF]
+
+    def phase_shift(self, state):
+        out = 0
+        for byte in range(RING_BITS // 8):
+            out ^= self.ps_table[byte][(state >> (8 * byte)) & 0xFF]
+        return out
+
+    def step_reference(self, state, inputs):
+        """Bit-by-bit step exactly as worded, used to check step()."""
+        s = [(state >> i) & 1 for i in range(RING_BITS)]
+        n = [0] * RING_BITS
+        n[0] = s[RING_BITS - 1]
+        for i in range(1, RING_BITS):
+            n[i] = s[i - 1] ^ (((self.feedback >> i) & 1) & s[RING_BITS - 1])
+        for j in range(INJECTORS):
+            n[self.sites[j]] ^= (inputs >> j) & 1
+        return sum(bit << i for i, bit in enumerate(n))
+
+    def phase_shift_reference(self, state):
+        out = 0
+        for c in range(CHAINS):
+            bit = 0
+            for tap in self.taps[c]:
+                bit ^= (state >> tap) & 1
+            out |= bit << c
+        return out
+
+    def slot(self, state, bits, stimulus):
+        """Steps of one slot with stimulus bits; returns the new state."""
+        state = self.step(state, bits & 0xFF if stimulus >= 8 else bits & ((1 << stimulus) - 1))
+        if stimulus > 8:
+            state = self.step(state, (bits >> 8) & ((1 << (stimulus - 8)) - 1))
+        return state
+
+    def slot_symbolic(self, state, first_var, stimulus):
+        """Symbolic slot: state is a list of variable bitmasks per ring bit."""
+        steps = [range(0, min(stimulus, 8))]
+        if stimulus > 8:
+            steps.append(range(8, stimulus))
+        for inputs in steps:
+            top = state[RING_BITS - 1]
+            nxt = [top] + [state[i - 1] ^ (top if (self.feedback >> i) & 1 else 0) for i in range(1, RING_BITS)]
+            for t in inputs:
+                nxt[self.sites[t - inputs.start]] ^= 1 << (first_var + t)
+            state = nxt
+        return state
+
+    def phase_shift_symbolic(self, state):
+        return [state[a] ^ state[b] ^ state[c] for a, b, c in self.taps]
+
+
+_TABLE = None
+
+
+def dcmp_table():
+    global _TABLE
+    if _TABLE is None:
+        _TABLE = DecompressorTable()
+    return _TABLE
+
+
+# compactor
+
+def compact(scan_out, mask, outputs):
+    x = scan_out & mask
+    folded = 0
+    for byte in range(8):
+        folded ^= (x >> (8 * byte)) & 0xFF
+    width = 8
+    while width > outputs:
+        width //= 2
+        folded = (folded ^ (folded >> width)) & ((1 << width) - 1)
+    return folded
+
+
+def compact_unknown(unknown, mask, outputs):
+    """Response bits that depend on an unknown chain bit."""
+    x = unknown & mask
+    seen = 0
+    for c in range(CHAINS):
+        if (x >> c) & 1:
+            seen |= 1 << (c % outputs)
+    return seen
+
+
+def compactor_matrix(mask, outputs):
+    """GF(2) matrix of the compactor, outputs x 64."""
+    rows = np.zeros((outputs, CHAINS), dtype=np.uint8)
+    for c in range(CHAINS):
+        if (mask >> c) & 1:
+            rows[(c % 8) % outputs, c] = 1
+    return GF2(rows)
+
+
+# cores
+
+def capture_constant(core, chain, cell):
+    return 1 if (core * 13 + chain * 7 + cell * 3) % 5 < 2 else 0
+
+
+def x_cells(core, length):
+    return [((core * 5 + 9) % CHAINS, (core * 3 + 2) % length),
+            ((core * 5 + 41) % CHAINS, (core * 3 + 7) % length)]
+
+
+def _rotate_down(word, amount):
+    """Bit c of the result is bit (c + amount) mod 64 of word."""
+    amount %= CHAINS
+    return ((word >> amount) | (word << (CHAINS - amount))) & CHAIN_MASK
+
+
+class Core:
+    """Mirror of fr_core_model. Cells are stored per position: cells[i] bit c is cell i of chain c."""
+
+    def __init__(self, index, length):
+        self.index = index
+        self.length = length
+        self.cells = [0] * length
+        self.unknown = [CHAIN_MASK] * length
+        self.constants = []
+        for i in range(length):
+            self.constants.append(sum(capture_constant(index, c, i) << c for c in range(CHAINS)))
+        self.x_sources = x_cells(index, length)
+        self.shifts = 0
+        self.defects = []
+
+    def load(self, contents):
+        """Set every cell from a flat value, bit c * length + i for cell i of chain c."""
+        self.cells = [0] * self.length
+        for c in range(CHAINS):
+            chain = (contents >> (c * self.length)) & ((1 << self.length) - 1)
+            for i in range(self.length):
+                self.cells[i] |= ((chain >> i) & 1) << c
+        self.unknown = [0] * self.length
+        self.shifts = 0
+
+    def flat(self):
+        value = 0
+        unknown = 0
+        for c in range(CHAINS):
+            for i in range(self.length):
+                value |= ((self.cells[i] >> c) & 1) << (c * self.length + i)
+                unknown |= ((self.unknown[i] >> c) & 1) << (c * self.length + i)
+        return value, unknown
+
+    def scan_out(self):
+        return self.cells[-1], self.unknown[-1]
+
+    def shift(self, scan_in, scan_in_unknown=0):
+        out = self.cells[-1], self.unknown[-1]
+        self.shifts += 1
+        self.cells = [scan_in & CHAIN_MASK] + self.cells[:-1]
+        self.unknown = [scan_in_unknown & CHAIN_MASK] + self.unknown[:-1]
+        return out
+
+    def capture(self):
+        length = self.length
+        cells, unknown = self.cells, self.unknown
+        new_cells, new_unknown = [], []
+        for i in range(length):
+            a, ax = cells[i], unknown[i]
+            b = _rotate_down(cells[(i + 1) % length], 1)
+            bx = _rotate_down(unknown[(i + 1) % length], 1)
+            d = _rotate_down(cells[(i + 3) % length], 5)
+            dx = _rotate_down(unknown[(i + 3) % length], 5)
+            e = _rotate_down(cells[i], 17)
+            ex = _rotate_down(unknown[i], 17)
+            product = d & e
+            product_x = (dx & (e | ex)) | (ex & (d | dx))
+            new_cells.append((a ^ b ^ product ^ self.constants[i]) & CHAIN_MASK)
+            new_unknown.append((ax | bx | product_x) & CHAIN_MASK)
+        for chain, cell in self.defects:
+            new_cells[cell] ^= 1 << chain
+        for chain, cell in self.x_sources:
+            new_unknown[cell] |= 1 << chain
+        self.cells, self.unknown = new_cells, new_unknown
+
+
+# nodes
+
+@dataclass
+class Entry:
+    response: int
+    unknown: int
+    pattern: int
+    shift: int
+
+
+class Node:
+    def __init__(self, index):
+        self.index = index
+        self.config = DISABLED
+        self.prefix = 0
+        self.rank = 0
+        self.mask = CHAIN_MASK
+        self.pending = deque([None] * LAG)
+        self.fail = False
+        self.fail_pattern = 0
+        self.fail_shift = 0
+        self.pattern_count = 0
+
+    def status_word(self):
+        if not self.fail:
+            return 0
+        return (1 << 31) | (self.fail_pattern & 0xFFF) << 16 | (self.fail_shift & 0xFFFF)
+
+    def drop_pending(self):
+        self.pending = deque([None] * LAG)
+
+
+@dataclass
+class Returned:
+    words: list
+    unknown: list
+    status: int
+
+
+class ScanModel:
+    """The head rules, the node ring, the cores and the tail, one packet at a time."""
+
+    def __init__(self, num_nodes=16, chain_len=16, num_domains=4, has_compare=True):
+        self.num_nodes = num_nodes
+        self.chain_len = chain_len
+        self.num_domains = num_domains
+        self.has_compare = has_compare
+        self.table = dcmp_table()
+        self.nodes = [Node(n) for n in range(num_nodes)]
+        self.cores = [Core(n, chain_len) for n in range(num_nodes)]
+        self.domain_pulses = [1] * num_domains
+        self.domain_captures = [True] * num_domains
+        self.reset()
+
+    # host state
+    def reset(self):
+        self.configured = False
+        self.resync = False
+        self.counters = [0] * DROP_CAUSES
+        self.dropped_since = False
+        self.cap_fault_since = False
+        self.geometry = Geometry([DISABLED] * self.num_nodes)
+        self.state = "header"
+        self.hunting = False
+        self.skip = 0
+        self.current = None
+        for node in self.nodes:
+            node.__init__(node.index)
+        self.returned = []
+
+    def count_drop(self, cause):
+        if self.counters[cause] < DROP_SATURATE:
+            self.counters[cause] += 1
+            self.dropped_since = True
+
+    def note_cap_fault(self):
+        self.cap_fault_since = True
+
+    # pad stream
+    def feed(self, words):
+        """Take words from the pad deserializer; return the packets completed at the tail."""
+        start = len(self.returned)
+        for word in words:
+            self._word(word & WORD_MASK)
+        return self.returned[start:]
+
+    def _word(self, word):
+        if self.state == "skip":
+            self.skip -= 1
+            if self.skip == 0:
+                self.state = "header"
+            return
+        if self.state == "collect":
+            self.current.append(word)
+            if len(self.current) == self.expected + 2:
+                self.state = "header"
+                self._packet(self.current)
+            return
+        fields = decode_header(word)
+        if not fields.crc_ok:
+            if not self.hunting:
+                self.count_drop(DROP_HDR_CRC)
+                self.configured = False
+                self.resync = True
+                self.hunting = True
+            return
+        self.hunting = False
+        self._header(word, fields)
+
+    def _header(self, word, fields):
+        opcode, flags = fields.opcode, fields.flags
+        format_error = opcode not in OPCODES or (flags & ~(FLAG_CAPTURE | FLAG_UNLOAD_ONLY | FLAG_DISCARD)
+                                                 if opcode == PATTERN else flags != 0)
+        if format_error:
+            self._bad_length(opcode)
+            return
+        streamed = opcode in (MASK, PATTERN, FLUSH)
+        if streamed and not self.configured:
+            self.count_drop(DROP_UNCONFIGURED)
+            self._skip(fields.length)
+            return
+        if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
+            self.count_drop(DROP_RESYNC)
+            self._skip(fields.length)
+            return
+        expected = {
+            CONFIG: self.num_nodes,
+            STATUS: self.num_nodes,
+            CLEAR: 0,
+            MASK: self.geometry.mask_words,
+            PATTERN: self.geometry.pattern_words,
+            FLUSH: self.geometry.flush_words,
+        }[opcode]
+        if fields.length != expected:
+            self._bad_length(opcode)
+            return
+        self.state = "collect"
+        self.expected = expected
+        self.current = [word]
+
+    def _bad_length(self, opcode):
+        self.count_drop(DROP_LENGTH)
+        if opcode == CONFIG:
+            self.configured = False
+        elif opcode in (MASK, PATTERN, FLUSH):
+            self.resync = True
+        self.hunting = True
+
+    def _skip(self, length):
+        self.skip = length + 1
+        self.state = "skip"
+
+    def _packet(self, words):
+        fields = decode_header(words[0])
+        payload = words[1:-1]
+        crc_ok = crc16(words[:-1]) == (words[-1] & 0xFFFF)
+        opcode = fields.opcode
+        if opcode == CONFIG:
+            configs = [NodeConfig.decode(w) for w in payload]
+            if not crc_ok:
+                self.count_drop(DROP_PAYLOAD_CRC)
+                self.configured = False
+                return
+            if config_reject_reason(configs, self.has_compare):
+                self.count_drop(DROP_CFG_REJECT)
+                self.configured = False
+                return
+            self.configured = True
+            self.resync = False
+            self._apply_config(configs)
+            self._return(words[0], list(payload), [0] * len(payload), ST_COMMIT)
+            return
+        if not crc_ok:
+            self.count_drop(DROP_PAYLOAD_CRC)
+            if opcode in (MASK, PATTERN, FLUSH):
+                self.resync = True
+        elif opcode == PATTERN and fields.flags & FLAG_DISCARD:
+            self.resync = False
+        out, unknown = self.apply_nodes(words, crc_ok)
+        if opcode == CLEAR and crc_ok:
+            self.counters = [0] * DROP_CAUSES
+        status = ST_COMMIT if crc_ok else ST_CRC_ERR
+        self._return(words[0], out, unknown, status)
+
+    def _return(self, head, payload, unknown, status):
+        if self.dropped_since:
+            status |= ST_DROPPED
+        if self.resync:
+            status |= ST_RESYNC
+        if not self.configured:
+            status |= ST_UNCONFIGURED
+        if self.cap_fault_since:
+            status |= ST_CAP_FAULT
+        self.dropped_since = False
+        self.cap_fault_since = False
+        words = [head] + payload
+        words.append(trailer(words, status))
+        crc_unknown = 0xFFFF if any(unknown) else 0
+        self.returned.append(Returned(words, [0] + unknown + [crc_unknown], status))
+
+    # node effects
+    def apply_nodes(self, words, commit):
+        """What the nodes do to a forwarded packet; returns the payload and its unknown bits."""
+        fields = decode_header(words[0])
+        payload = list(words[1:-1])
+        if fields.opcode == CONFIG:
+            self._apply_config([NodeConfig.decode(w) for w in payload])
+            return payload, [0] * len(payload)
+        if fields.opcode in (PATTERN, FLUSH):
+            return self._slots(fields, payload, commit)
+        if not commit:
+            # any trailer without COMMIT drops the pending responses
+            for node in self.nodes:
+                node.drop_pending()
+        if fields.opcode == MASK:
+            return self._mask(payload, commit)
+        if fields.opcode == STATUS:
+            return [node.status_word() for node in self.nodes], [0] * self.num_nodes
+        if commit:
+            for node in self.nodes:
+                node.fail = False
+                node.fail_pattern = 0
+                node.fail_shift = 0
+                node.pattern_count = 0
+        return [], []
+
+    def _apply_config(self, configs):
+        self.geometry = Geometry(configs)
+        for node in self.nodes:
+            node.config = configs[node.index]
+            node.prefix = self.geometry.prefix[node.index]
+            node.rank = self.geometry.rank[node.index]
+            node.mask = CHAIN_MASK
+            node.pattern_count = 0
+            node.drop_pending()
+
+    def _mask(self, payload, commit):
+        for n in self.geometry.enabled:
+            node = self.nodes[n]
+            node.mask = (payload[2 * node.rank] | payload[2 * node.rank + 1] << 32) if commit else 0
+        return list(payload), [0] * len(payload)
+
+    def _slots(self, fields, payload, commit):
+        geometry = self.geometry
+        flush = fields.opcode == FLUSH
+        discard = bool(fields.flags & FLAG_DISCARD) and not flush
+        unload_only = bool(fields.flags & FLAG_UNLOAD_ONLY) and not flush
+        frames = LAG if flush else geometry.frames
+        stream_in = unpack_words(payload)
+        stream_out = 0
+        unknown_out = 0
+        for n in geometry.enabled:
+            node = self.nodes[n]
+            core = self.cores[n]
+            cfg = node.config
+            stimulus = cfg.stimulus
+            outputs = cfg.outputs
+            state = 0
+            first_fail = None
+            for k in range(frames):
+                start = k * geometry.frame + node.prefix
+                bits = field(stream_in, start, cfg.width)
+                entry = node.pending.popleft()
+                if entry is not None and not discard:
+                    stream_out |= entry.response << start
+                    unknown_out |= entry.unknown << start
+                    if cfg.compare:
+                        expect = field(bits, stimulus, outputs)
+                        care = field(bits, stimulus + outputs, outputs)
+                        if entry.unknown & care:
+                            raise ModelError(f"node {n}: compare of an unknown response bit")
+                        if (entry.response ^ expect) & care and first_fail is None:
+                            first_fail = entry
+                made = None
+                if not flush:
+                    if not unload_only:
+                        state = self.table.slot(state, bits, stimulus)
+                    if cfg.warmup <= k < cfg.warmup + cfg.shifts:
+                        scan_in = 0 if unload_only else self.table.phase_shift(state)
+                        scan_out, scan_unknown = core.shift(scan_in)
+                        made = Entry(compact(scan_out, node.mask, outputs),
+                                     compact_unknown(scan_unknown, node.mask, outputs),
+                                     node.pattern_count, k - cfg.warmup)
+                node.pending.append(made)
+            if not commit or discard:
+                node.drop_pending()
+            if commit and not discard and first_fail is not None and not node.fail:
+                node.fail = True
+                node.fail_pattern = first_fail.pattern
+                node.fail_shift = first_fail.shift
+            if commit and not flush:
+                node.pattern_count = min(PATTERN_SATURATE, node.pattern_count + 1)
+        if commit and not flush and fields.flags & FLAG_CAPTURE:
+            self.capture()
+        nbits = len(payload) * WORD_BITS
+        return pack_bits(stream_out, nbits), pack_bits(unknown_out, nbits)
+
+    def capture(self):
+        for n, core in enumerate(self.cores):
+            domain = n % self.num_domains
+            if self.domain_captures[domain]:
+                for _ in range(self.domain_pulses[domain]):
+                    core.capture()
+
+    # stream helpers
+    def config_packet(self, configs):
+        return packet(CONFIG, 0, [c.encode() for c in configs])
+
+    def mask_packet(self, masks):
+        """masks: one 64-bit mask per enabled node in rank order."""
+        words = []
+        for mask in masks:
+            words += [mask & WORD_MASK, (mask >> 32) & WORD_MASK]
+        return packet(MASK, 0, words)
+
+    def pattern_packet(self, slot_bits, flags=0, geometry=None):
+        """slot_bits[n][k]: the W bits of slot k of enabled node n."""
+        geometry = geometry or self.geometry
+        stream = 0
+        for n, slots in slot_bits.items():
+            for k, bits in enumerate(slots):
+                stream |= (bits & ((1 << geometry.configs[n].width) - 1)) << (k * geometry.frame + geometry.prefix[n])
+        return packet(PATTERN, flags, pack_bits(stream, geometry.frames * geometry.frame))
+
+    def flush_packet(self, slot_bits=None, geometry=None):
+        geometry = geometry or self.geometry
+        stream = 0
+        for n, slots in (slot_bits or {}).items():
+            for k, bits in enumerate(slots):
+                stream |= (bits & ((1 << geometry.configs[n].width) - 1)) << (k * geometry.frame + geometry.prefix[n])
+        return packet(FLUSH, 0, pack_bits(stream, LAG * geometry.frame))
+
+    def random_pattern(self, rng, flags=0):
+        slots = {}
+        for n in self.geometry.enabled:
+            cfg = self.geometry.configs[n]
+            slots[n] = [rng.getrandbits(cfg.width) for _ in range(self.geometry.frames)]
+        return self.pattern_packet(slots, flags)
+
+
+def payload_slot(words, geometry, node, k):
+    """Slot k of node from a PATTERN or FLUSH payload."""
+    stream = unpack_words(words)
+    return field(stream, k * geometry.frame + geometry.prefix[node], geometry.configs[node].width)
+
+
+# seed solving
+
+class Encoder:
+    """Linear map from one node's stimulus bits to its chain cells after one pattern."""
+
+    def __init__(self, stimulus, warmup, shifts, chain_len, table=None):
+        self.table = table or dcmp_table()
+        self.stimulus = stimulus
+        self.warmup = warmup
+        self.shifts = shifts
+        self.chain_len = chain_len
+        self.variables = stimulus * (warmup + shifts)
+        state = [0] * RING_BITS
+        scan_ins = []
+        for k in range(warmup + shifts):
+            state = self.table.slot_symbolic(state, k * stimulus, stimulus)
+            if k >= warmup:
+                scan_ins.append(self.table.phase_shift_symbolic(state))
+        # cell i of chain c holds the scan input of shift C - 1 - i, or is left from before
+        self.cells = {}
+        for c in range(CHAINS):
+            for i in range(min(chain_len, shifts)):
+                self.cells[(c, i)] = scan_ins[shifts - 1 - i][c]
+
+    def solve(self, cube, rng=None):
+        """cube: {(chain, cell): value}; returns the slot bits list or None when unsolvable."""
+        rows = []
+        for (c, i), value in cube.items():
+            if (c, i) not in self.cells:
+                return None
+            equation = self.cells[(c, i)]
+            rows.append([(equation >> v) & 1 for v in range(self.variables)] + [value & 1])
+        if not rows:
+            solution = [0] * self.variables
+        else:
+            reduced = np.array(GF2(np.array(rows, dtype=np.uint8)).row_reduce())
+            solution = [rng.getrandbits(1) if rng else 0 for _ in range(self.variables)]
+            pivots = []
+            for row in reduced:
+                nonzero = np.nonzero(row[:-1])[0]
+                if len(nonzero) == 0:
+                    if row[-1]:
+                        return None
+                    continue
+                pivots.append((nonzero[0], row))
+            free = set(range(self.variables)) - {p for p, _ in pivots}
+            for pivot, row in pivots:
+                value = int(row[-1])
+                for v in np.nonzero(row[:-1])[0]:
+                    if v != pivot and v in free:
+                        value ^= solution[v]
+                solution[pivot] = value
+        slots = []
+        for k in range(self.warmup + self.shifts):
+            bits = 0
+            for t in range(self.stimulus):
+                bits |= solution[k * self.stimulus + t] << t
+            slots.append(bits)
+        return slots
+
+    def expand(self, slots):
+        """Chain cells after one pattern from slot bits, by direct simulation."""
+        state = 0
+        core = Core(0, self.chain_len)
+        for k, bits in enumerate(slots):
+            state = self.table.slot(state, bits, self.stimulus)
+            if k >= self.warmup:
+                core.shift(self.table.phase_shift(state))
+        return core
+
+
+def random_cube(rng, chain_len, care=0.02):
+    return {(c, i): rng.getrandbits(1) for c in range(CHAINS) for i in range(chain_len) if rng.random() < care}
+
+
+def encode_rate(trials=1000, seed=1, chain_len=16, stimulus=8, warmup=6, care=0.02):
+    rng = random.Random(seed)
+    encoder = Encoder(stimulus, warmup, chain_len, chain_len)
+    encoded = 0
+    for _ in range(trials):
+        cube = random_cube(rng, chain_len, care)
+        slots = encoder.solve(cube, rng)
+        if slots is None:
+            continue
+        core = encoder.expand(slots)
+        for (c, i), value in cube.items():
+            if (core.cells[i] >> c) & 1 != value:
+                raise ModelError("solved seed does not reproduce its cube")
+        encoded += 1
+    return encoded / trials

@@ -1,0 +1,762 @@
+"""Memory test and repair through the TAP on fr_tb: March runs, BIRA, fuses, reload and resets."""
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import fr_mem_model as mm  # noqa: E402
+import fr_runner  # noqa: E402
+from fr_jtag import SEG_BIRA, SEG_FUSE, SEG_MBIST, SEG_TOP, FrJtag, field  # noqa: E402
+
+CLK_PS = 1876
+FAULT_SLOTS = 16
+
+
+class MemBench:
+    def __init__(self, dut, row_repair=None):
+        if row_repair is None:
+            row_repair = os.environ.get("FR_BUILD_NAME", "default") != "norow"
+        self.dut = dut
+        self.model = mm.System(row_repair=row_repair)
+        self.mems = self.model.mems
+        self.jtag = None
+
+    # setup and resets
+
+    async def start(self):
+        dut = self.dut
+        dut.in_valid.value = 0
+        dut.in_data.value = 0
+        dut.mem_en.value = 0
+        dut.mem_we.value = 0
+        dut.mem_addr.value = 0
+        dut.mem_wdata.value = 0
+        dut.tck.value = 0
+        dut.tms.value = 1
+        dut.tdi.value = 0
+        dut.trst_n.value = 1
+        dut.rst_n.value = 1
+        dut.clk.value = 0
+        self.jtag = FrJtag(dut)
+        # both resets fall before the first clk edge, so no checker sees random state
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        dut.trst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        await ClockCycles(dut.clk, 4)
+
+        # earlier tests of the same simulation leave faults, fuses and counts behind
+        for m in range(len(self.mems)):
+            self.set_faults(m, {})
+        self.otp_load(0)
+        for name in ["err_repulse", "err_pulse_width", "err_both", "err_addr_change", "err_no_idle",
+                     "err_sense_width"]:
+            getattr(dut.u_otp, name).value = 0
+        dut.trst_n.value = 1
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await self.wait_repair_done()
+
+    async def clk_reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.jtag.after_clk_reset()
+        # the instruction store and background reset with the clk side
+        self.loaded = None
+
+    async def wait_repair_done(self, limit=60000):
+        for _ in range(limit // 100):
+            await ClockCycles(self.dut.clk, 100)
+            if self.dut.sts_repair_done.value == 1:
+                return
+        raise AssertionError("sts_repair_done never rose")
+
+    # MBIST program and runs
+
+    async def focus(self, seg):
+        if self.jtag.open_mask != 1 << seg:
+            await self.jtag.open(1 << seg)
+
+    async def mbist_write(self, fields):
+        await self.focus(SEG_MBIST)
+        await self.jtag.write_fields(SEG_MBIST, fields, settle=24)
+
+    async def load_program(self, elements, background):
+        """Write the background words and instructions that differ from what the store holds."""
+        loaded = getattr(self, "loaded", None) or ([0] * 16, 0)
+        for index in range(5):
+            word = background >> (32 * index) & 0xFFFFFFFF
+            if word != loaded[1] >> (32 * index) & 0xFFFFFFFF:
+                await self.mbist_write([(26, 1, 1), (27, 3, index), (30, 32, word)])
+        for address, ins in enumerate(elements):
+            if ins.encode() != loaded[0][address]:
+                await self.mbist_write([(5, 1, 1), (6, 4, address), (10, 16, ins.encode())])
+        words = list(loaded[0])
+        for address, ins in enumerate(elements):
+            words[address] = ins.encode()
+        self.loaded = (words, background)
+        self.elements = elements
+        self.background = background
+
+    async def run(self, fast=True):
+        """START, wait for the end, return the MBIST segment; the model runs alongside."""
+        dut = self.dut
+        cycles = mm.run_cycles(self.mems, self.elements)
+        await self.mbist_write([(0, 1, 1)])
+        for _ in range(200):
+            if dut.sts_mbist_busy.value == 1:
+                break
+            await ClockCycles(dut.clk, 10)
+        else:
+            raise AssertionError("MBIST did not start")
+        limit = cycles * 2 + 40000
+        waited = 0
+        while dut.sts_mbist_busy.value == 1:
+            await ClockCycles(dut.clk, 1000)
+            waited += 1000
+            assert waited < limit, f"MBIST still busy after {waited} cycles ({cycles} operations)"
+        self.last_run_cycles = waited
+        self.fail_logs = self.model.run(self.elements, self.background, fast)
+        await self.focus(SEG_MBIST)
+        return await self.jtag.read_seg(SEG_MBIST)
+
+    def check_mbist(self, value, label=""):
+        problems = []
+        if field(value, 62, 1):
+            problems.append("BUSY still set")
+        if not field(value, 63, 1):
+            problems.append("DONE not set")
+        expected_fail = int(any(self.model.mem_fail))
+        if field(value, 64, 1) != expected_fail:
+            problems.append(f"FAIL {field(value, 64, 1)}, expected {expected_fail}")
+        mem_fail = field(value, 70, 16)
+        expected = sum(bit << m for m, bit in enumerate(self.model.mem_fail))
+        if mem_fail != expected:
+            problems.append(f"MEM_FAIL {mem_fail:#06x}, expected {expected:#06x}")
+        if int(self.dut.sts_mbist_fail.value) != expected_fail:
+            problems.append(f"sts_mbist_fail {int(self.dut.sts_mbist_fail.value)}")
+        return [f"{label}{p}" for p in problems]
+
+    # BIRA results and the repair image
+
+    async def read_image(self):
+        """Per memory: (status, repair, changed, flag) from the BIRA segment.
+
+        Each scan captures the memory selected by the scan before it and selects the next.
+        """
+        jtag = self.jtag
+        if jtag.open_mask != 1 << SEG_BIRA:
+            await jtag.open(1 << SEG_BIRA)
+        image = []
+        statuses = None
+        count = len(self.mems)
+        for number in range(count + 1):
+            value = (await jtag.segnet({SEG_BIRA: number % count}))[SEG_BIRA]
+            await jtag.idle(24)
+            if number == 0:
+                continue
+            selected = field(value, 0, 4)
+            assert selected == number - 1, f"BIRA segment shows MEM_SEL {selected}, expected {number - 1}"
+            statuses = field(value, 4, 32)
+            image.append((number - 1, [None, field(value, 36, 42), field(value, 78, 1), field(value, 79, 1)]))
+        image = [entry for _, entry in sorted(image)]
+        for m in range(count):
+            image[m][0] = statuses >> (2 * m) & 3
+        return image
+
+    async def check_image(self, label="", flags=None):
+        image = await self.read_image()
+        problems = []
+        for mem in self.mems:
+            status, repair, changed, flag = image[mem.index]
+            want = (self.model.status[mem.index], self.model.repairs[mem.index], self.model.changed[mem.index],
+                    self.model.flags[mem.index])
+            if (status, repair, changed, flag) != want:
+                problems.append(
+                    f"{label}memory {mem.index}: status {status} repair {mm.Repair.decode(repair)} changed {changed}"
+                    f" flag {flag}; expected status {want[0]} repair {mm.Repair.decode(want[1])}"
+                    f" changed {want[2]} flag {want[3]}")
+        return problems
+
+    # fault tables of the RAM models
+
+    def array(self, m):
+        return self.dut.u_dut.g_mem[m].u_coll.u_ram.u_array
+
+    def set_faults(self, m, faults):
+        """faults: {(physical row, column, physical bit): value}, also kept by the model."""
+        assert len(faults) <= FAULT_SLOTS
+        mem = self.mems[m]
+        array = self.array(m)
+        enable = 0
+        values = 0
+        for slot, ((prow, col, pbit), value) in enumerate(sorted(faults.items())):
+            array.fault_addr[slot].value = prow * mem.cols + col
+            array.fault_bit[slot].value = pbit
+            enable |= 1 << slot
+            values |= value << slot
+        array.fault_value.value = values
+        array.fault_enable.value = enable
+        self.model.faults[m] = dict(faults)
+
+    # OTP array
+
+    def otp_words(self):
+        return [int(self.dut.u_otp.fuse[w].value) for w in range(128)]
+
+    def otp_load(self, array, weak=0):
+        for index, word in enumerate(mm.array_to_words(array)):
+            self.dut.u_otp.fuse[index].value = word
+        for index, word in enumerate(mm.array_to_words(weak)):
+            self.dut.u_otp.weak_bits[index].value = word
+
+    def otp_errors(self):
+        otp = self.dut.u_otp
+        names = ["err_repulse", "err_pulse_width", "err_both", "err_addr_change", "err_no_idle", "err_sense_width"]
+        return {name: int(getattr(otp, name).value) for name in names if int(getattr(otp, name).value)}
+
+    async def fuse_status(self):
+        await self.focus(SEG_FUSE)
+        return await self.jtag.read_seg(SEG_FUSE)
+
+    async def top_status(self):
+        await self.focus(SEG_TOP)
+        return await self.jtag.read_seg(SEG_TOP)
+
+    async def program_fuses(self, limit=400000):
+        dut = self.dut
+        await self.focus(SEG_FUSE)
+        await self.jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=24)
+        waited = 0
+        while True:
+            value = await self.fuse_status()
+            if not field(value, 14, 1):
+                break
+            await ClockCycles(dut.clk, 5000)
+            waited += 5000
+            assert waited < limit, "fuse programming never finished"
+        return value
+
+    # functional port
+
+    async def functional_write(self, m, address, data):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.mem_en.value = 1 << m
+        dut.mem_we.value = 1 << m
+        dut.mem_addr.value = address << (13 * m)
+        dut.mem_wdata.value = data << (144 * m)
+        await FallingEdge(dut.clk)
+        dut.mem_en.value = 0
+        dut.mem_we.value = 0
+
+    async def functional_read(self, m, address):
+        dut = self.dut
+        mem = self.mems[m]
+        await FallingEdge(dut.clk)
+        dut.mem_en.value = 1 << m
+        dut.mem_we.value = 0
+        dut.mem_addr.value = address << (13 * m)
+        await FallingEdge(dut.clk)
+        dut.mem_en.value = 0
+        for _ in range(mem.latency - 1):
+            await FallingEdge(dut.clk)
+        return int(dut.mem_rdata.value) >> (144 * m) & ((1 << mem.width) - 1)
+
+    # repair chain monitor
+
+    def watch_chain(self):
+        self.chain_bits = []
+        cocotb.start_soon(self._chain_monitor())
+
+    async def _chain_monitor(self):
+        # wake only while the chain shifts, which keeps the per-cycle Python work small
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.u_dut.rc_shift)
+            while True:
+                await FallingEdge(dut.clk)
+                if dut.u_dut.rc_shift.value != 1:
+                    break
+                self.chain_bits.append(int(dut.u_dut.rc_chain.value) & 1)
+
+    def check_chain(self, label=""):
+        expected = self.model.chain()
+        seen = self.chain_bits[-len(expected):]
+        if len(self.chain_bits) < len(expected) or seen != expected:
+            return [f"{label}repair chain: {len(self.chain_bits)} bits shifted, last {len(expected)} differ from the"
+                    f" image ({sum(a != b for a, b in zip(seen, expected))} bits)"]
+        return []
+
+
+# fault maps small enough for the RAM model's table
+
+def far_row(mem, rng):
+    return mem.rows - 1 - rng.randrange(min(4, mem.rows))
+
+
+def fault_map(rng, mem, kind):
+    faults = {}
+
+    def cell(row, col, bit, value=None):
+        faults[(row, col, bit)] = rng.getrandbits(1) if value is None else value
+
+    if kind == "cells":
+        for _ in range(rng.randint(1, 3)):
+            cell(rng.randrange(mem.rows), rng.randrange(mem.cols), rng.randrange(mem.width))
+    elif kind == "row":
+        row = far_row(mem, rng)
+        for bit in rng.sample(range(mem.width), min(mem.width, 3)):
+            cell(row, rng.randrange(mem.cols), bit)
+        cell(rng.randrange(mem.rows), rng.randrange(mem.cols), rng.randrange(mem.width))
+    elif kind == "col":
+        bit = rng.randrange(mem.width)
+        for row in rng.sample(range(mem.rows), 4):
+            cell(row, rng.randrange(mem.cols), bit)
+        cell(far_row(mem, rng), mem.cols - 1, rng.randrange(mem.width))
+    elif kind == "unrepairable":
+        rows = rng.sample(range(mem.rows), 5)
+        bits = rng.sample(range(mem.width), min(mem.width, 5))
+        for number, row in enumerate(rows):
+            cell(row, rng.randrange(mem.cols), bits[number % len(bits)])
+    elif kind == "spare":
+        # defects only in the spare rows and spare IO bits, which a fresh memory never uses
+        cell(mem.rows, rng.randrange(mem.cols), rng.randrange(mem.width + 2))
+        cell(mem.rows + 1, rng.randrange(mem.cols), mem.width + 1)
+    return faults
+
+
+def solid_program():
+    return [
+        mm.Instruction([mm.W0]),
+        mm.Instruction([mm.R0, mm.W1]),
+        mm.Instruction([mm.R1], last=True),
+    ]
+
+
+async def retest(bench, problems, label):
+    bench_program = (bench.elements, bench.background)
+    value = await bench.run()
+    problems += bench.check_mbist(value, f"{label}: ")
+    problems += await bench.check_image(f"{label}: ")
+    return bench_program
+
+
+def finish(problems):
+    for line in problems:
+        print(line)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+
+
+@cocotb.test()
+async def test_march_c_default(dut):
+    """March C- on the default list with random maps, then a retest with the repairs applied."""
+    bench = MemBench(dut)
+    await bench.start()
+    bench.watch_chain()
+    rng = random.Random(1)
+    kinds = ["row", "cells", "col", "unrepairable", "cells", "clean", "row", "spare"]
+    for m, kind in enumerate(kinds):
+        bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+    await bench.load_program(mm.march_c_minus(), 0)
+    problems = []
+    value = await bench.run()
+    print(f"March C- took about {bench.last_run_cycles} cycles, "
+          f"{mm.run_cycles(bench.mems, bench.elements)} operations")
+    problems += bench.check_mbist(value, "March C-: ")
+    problems += await bench.check_image("March C-: ")
+    problems += bench.check_chain("March C-: ")
+    top = await bench.jtag.snapshot()
+    if field(top, 11, 1) != 1 or field(top, 13, 1) != 1:
+        problems.append(f"top segment {top:#x}: MBIST_DONE and UNREPAIRABLE expected")
+
+    # retest: repaired memories pass
+    await bench.load_program(solid_program(), 0x0123456789ABCDEF0123456789ABCDEF0123)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "retest: ")
+    problems += await bench.check_image("retest: ")
+    for m, kind in enumerate(kinds):
+        if kind != "unrepairable" and bench.model.mem_fail[m]:
+            problems.append(f"model: memory {m} still fails after repair")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_two_shapes_one_step(dut):
+    """Memories 4 (512 x 4) and 6 (256 x 16) share step 0; defects in the far rows of each."""
+    bench = MemBench(dut)
+    await bench.start()
+    bench.set_faults(4, {(511, 3, 31): 0, (510, 0, 5): 1, (509, 2, 5): 1, (508, 1, 5): 0})
+    bench.set_faults(6, {(255, 15, 15): 1, (254, 15, 0): 0, (255, 14, 7): 1})
+    bench.set_faults(2, {(1023, 7, 31): 1})
+    bench.set_faults(0, {(255, 3, 63): 0})
+    await bench.load_program(mm.checkerboard(), 0)
+    problems = []
+    value = await bench.run()
+    problems += bench.check_mbist(value, "checkerboard: ")
+    problems += await bench.check_image("checkerboard: ")
+    for m in (0, 2, 4, 6):
+        if not bench.model.mem_fail[m]:
+            problems.append(f"model: memory {m} has no fail")
+    value = await bench.run()
+    problems += bench.check_mbist(value, "retest: ")
+    problems += await bench.check_image("retest: ")
+    finish(problems)
+
+
+def legal_repair(rng, mem):
+    repair = mm.Repair()
+    cols = sorted(rng.sample(range(mem.width + 2), rng.randint(0, 2)))
+    if cols:
+        repair.c0v, repair.c0 = 1, cols[0]
+    if len(cols) > 1:
+        repair.c1v, repair.c1 = 1, cols[1]
+    rows = rng.sample(range(mem.rows), 2)
+    if rng.random() < 0.7:
+        repair.r0v, repair.r0 = 1, rows[0]
+    if rng.random() < 0.5:
+        repair.r1v, repair.r1 = 1, rows[1]
+    return repair.encode()
+
+
+async def check_fuse_segment(bench, problems, label):
+    value = await bench.fuse_status()
+    expected_flags = sum(f << m for m, f in enumerate(bench.model.flags))
+    seen = {"FULL": field(value, 15, 1), "PROG_ERR": field(value, 16, 1), "REPAIR_DONE": field(value, 18, 1),
+            "RECORDS": field(value, 19, 6), "FLAGS": field(value, 25, 16)}
+    want = {"FULL": int(bench.model.full), "PROG_ERR": 0, "REPAIR_DONE": 1,
+            "RECORDS": mm.used_slots(bench.model.array), "FLAGS": expected_flags}
+    for name, number in want.items():
+        if seen[name] != number:
+            problems.append(f"{label}fuse {name} {seen[name]}, expected {number}")
+    top = await bench.jtag.snapshot()
+    if field(top, 16, 1) != int(any(bench.model.flags)):
+        problems.append(f"{label}top FUSE_FLAG {field(top, 16, 1)}")
+
+
+async def reset_and_reload(bench, problems, label):
+    await bench.clk_reset()
+    await bench.wait_repair_done()
+    bench.model.reload()
+    # FULL and PROG_ERR are clk-side state, so rst_n clears them
+    bench.model.full = False
+    problems += await bench.check_image(f"{label}: ")
+    problems += bench.check_chain(f"{label}: ")
+    await check_fuse_segment(bench, problems, f"{label}: ")
+
+
+def check_otp(bench, problems, label):
+    words = bench.otp_words()
+    expected = mm.array_to_words(bench.model.array)
+    if words != expected:
+        wrong = [w for w in range(128) if words[w] != expected[w]]
+        problems.append(f"{label}: OTP words {wrong[:6]} differ, e.g. word {wrong[0]} {words[wrong[0]]:#010x}"
+                        f" expected {expected[wrong[0]]:#010x}")
+    errors = bench.otp_errors()
+    if errors:
+        problems.append(f"{label}: OTP model errors {errors}")
+
+
+@cocotb.test()
+async def test_fuse_program_reload(dut):
+    """Program the repairs, reload them after reset, retest, then a second pass on a used spare."""
+    bench = MemBench(dut)
+    await bench.start()
+    bench.watch_chain()
+    rng = random.Random(3)
+    kinds = {0: "row", 2: "cells", 3: "col", 5: "cells", 7: "row", 6: "unrepairable"}
+    for m, kind in kinds.items():
+        bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+    await bench.load_program(mm.checkerboard(), 0)
+    problems = []
+    value = await bench.run()
+    problems += bench.check_mbist(value, "first pass: ")
+    problems += await bench.check_image("first pass: ")
+
+    pulses = int(dut.u_otp.pulse_count.value)
+    await bench.program_fuses()
+    bench.model.program()
+    check_otp(bench, problems, "first pass")
+    print(f"first pass burned {int(dut.u_otp.pulse_count.value) - pulses} pulses")
+    await check_fuse_segment(bench, problems, "after PROGRAM: ")
+    problems += await bench.check_image("after PROGRAM: ")
+
+    await reset_and_reload(bench, problems, "reload 1")
+    await bench.load_program(mm.checkerboard(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "retest 1: ")
+    problems += await bench.check_image("retest 1: ")
+    for m in kinds:
+        if kinds[m] != "unrepairable" and bench.model.mem_fail[m]:
+            problems.append(f"model: memory {m} fails its retest")
+
+    # new defect in the spare row that memory 0 now uses
+    repair = mm.Repair.decode(bench.model.repairs[0])
+    spare = 0 if repair.r0v else 1
+    faults = dict(bench.model.faults[0])
+    faults[(bench.mems[0].rows + spare, 1, 9)] = 1
+    bench.set_faults(0, faults)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "second pass: ")
+    problems += await bench.check_image("second pass: ")
+    if bench.model.status[0] != mm.REPAIRED:
+        problems.append("model: the used spare's defect gave no new repair")
+    await bench.program_fuses()
+    bench.model.program()
+    check_otp(bench, problems, "second pass")
+    await reset_and_reload(bench, problems, "reload 2")
+    await bench.load_program(mm.checkerboard(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "retest 2: ")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_fuse_full(dut):
+    """PROGRAM that does not fit sets FULL and burns nothing; one that fits exactly fills the array."""
+    bench = MemBench(dut)
+    rng = random.Random(4)
+    array = 0
+    for number in range(7):
+        repairs = [legal_repair(rng, mem) for mem in bench.mems]
+        if number == 6:
+            # the last pass leaves most memories unrepaired, so new defects there are visible
+            repairs = [repairs[m] if m == 6 else 0 for m in range(8)]
+        array, full = mm.program_pass(array, repairs, [1] * 8)
+        assert not full
+    array, _ = mm.program_pass(array, [0] * 8, [0, 0, 0, 1, 0, 0, 0, 0])
+    assert mm.used_slots(array) == 57
+    await bench.start()
+    bench.watch_chain()
+    bench.otp_load(array)
+    bench.model.array = array
+    problems = []
+    await reset_and_reload(bench, problems, "preloaded")
+
+    # four new repairs, three free slots
+    for m in (1, 3, 5, 7):
+        bench.set_faults(m, fault_map(rng, bench.mems[m], "cells"))
+    await bench.load_program(solid_program(), 0)
+    await bench.run()
+    problems += await bench.check_image("four repairs: ")
+    pulses = int(dut.u_otp.pulse_count.value)
+    await bench.program_fuses()
+    bench.model.program()
+    if not bench.model.full:
+        problems.append("model: the pass should not fit")
+    if int(dut.u_otp.pulse_count.value) != pulses:
+        problems.append("PROGRAM pulsed the OTP although the pass did not fit")
+    check_otp(bench, problems, "full")
+    await check_fuse_segment(bench, problems, "full: ")
+
+    # three new repairs fill the array exactly
+    await reset_and_reload(bench, problems, "after full")
+    for m in range(8):
+        bench.set_faults(m, {})
+    for m in (0, 2, 4):
+        bench.set_faults(m, fault_map(rng, bench.mems[m], "cells"))
+    await bench.load_program(solid_program(), 0)
+    await bench.run()
+    await bench.program_fuses()
+    bench.model.program()
+    check_otp(bench, problems, "exact fill")
+    await check_fuse_segment(bench, problems, "exact fill: ")
+    await reset_and_reload(bench, problems, "reload of a full array")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_fuse_damaged_records(dut):
+    """Flipped skip, pass-start and payload bits and a weak start bit in a two-pass image."""
+    bench = MemBench(dut)
+    rng = random.Random(5)
+    first = [0] * 8
+    for m in (1, 4, 6):
+        first[m] = legal_repair(rng, bench.mems[m])
+    array, _ = mm.program_pass(0, first, [0, 1, 0, 0, 1, 0, 1, 0])
+    second = list(first)
+    for m in (2, 4, 7):
+        second[m] = legal_repair(rng, bench.mems[m])
+    array, _ = mm.program_pass(array, second, [0, 0, 1, 0, 1, 0, 0, 1])
+    slot = mm.REC_W
+    variants = [
+        ("clean", array, 0),
+        ("payload of memory 4, pass 2", array ^ 1 << (4 * slot + 30), 0),
+        ("skip of memory 4, pass 2", array ^ 1 << (4 * slot + 3), 0),
+        ("pass start of pass 2", array ^ 1 << (3 * slot + 1), 0),
+        ("skip of the first record", array ^ 1 << 2, 0),
+        ("weak start bit of pass 2", array, 1 << (3 * slot)),
+    ]
+    await bench.start()
+    bench.watch_chain()
+    problems = []
+    for label, image, weak in variants:
+        bench.otp_load(image, weak)
+        bench.model.array = image & ~weak
+        await reset_and_reload(bench, problems, label)
+        print(f"{label}: model flags {bench.model.flags}, trace {mm.reload(image & ~weak, 8).trace}")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_clk_reset_mid_run(dut):
+    """rst_n alone during a run, a TAP update at its release and a functional access after reload."""
+    bench = MemBench(dut)
+    await bench.start()
+    problems = []
+    bench.set_faults(1, {(3, 2, 7): 1})
+    await bench.load_program(solid_program(), 0)
+    await bench.mbist_write([(0, 1, 1)])
+    await ClockCycles(dut.clk, 3000)
+    if dut.sts_mbist_busy.value != 1:
+        problems.append("MBIST not busy 3,000 cycles after START")
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    quiet = {"sts_mbist_busy": dut.sts_mbist_busy, "otp_prog": dut.otp_prog, "otp_sense": dut.otp_sense}
+    for name, handle in quiet.items():
+        if handle.value != 0:
+            problems.append(f"{name} high while rst_n is low")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.jtag.after_clk_reset()
+    bench.loaded = None
+
+    # top CLEAR sent right at the release, which must be applied
+    clear = cocotb.start_soon(bench.jtag.write_fields(SEG_TOP, [(0, 1, 1)], settle=32))
+
+    # functional access in the first cycle after repair-done
+    for _ in range(60000):
+        await RisingEdge(dut.clk)
+        if dut.sts_repair_done.value == 1:
+            break
+    await bench.functional_write(5, 17, 0x5A5A5A5A5A5A5A5A5A)
+    data = await bench.functional_read(5, 17)
+    if data != 0x5A5A5A5A5A5A5A5A5A:
+        problems.append(f"functional read after reload {data:#x}")
+
+    await clear
+    top = await bench.top_status()
+    if field(top, 8, 1) != 0:
+        problems.append("CLK_RESET_SEEN not cleared by the CLEAR sent at reset release")
+    if field(top, 10, 2) != 0:
+        problems.append(f"MBIST BUSY/DONE {field(top, 10, 2)} after rst_n")
+
+    bench.model.reload()
+    await bench.load_program(solid_program(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "run after rst_n: ")
+    problems += await bench.check_image("run after rst_n: ")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_tck_reset_mid_run(dut):
+    """trst_n alone during a run: MBIST goes on, the TAP answers at once, functional access after DONE."""
+    bench = MemBench(dut)
+    await bench.start()
+    problems = []
+    bench.set_faults(7, {(31, 3, 7): 0, (31, 2, 6): 0, (31, 1, 5): 1})
+    bench.set_faults(3, {(100, 1, 143): 1})
+    await bench.load_program(solid_program(), 0)
+    await bench.mbist_write([(0, 1, 1)])
+    await ClockCycles(dut.clk, 2000)
+    dut.trst_n.value = 0
+    await Timer(200, unit="ns")
+    if dut.tdo_en.value != 0:
+        problems.append("tdo_en high while trst_n is low")
+    dut.trst_n.value = 1
+    bench.jtag.after_tap_reset()
+    value = await bench.jtag.scan_dr_only(32)
+    if value != 0x1F0DF001:
+        problems.append(f"first DR scan after trst_n {value:#x}, expected IDCODE")
+    if dut.sts_mbist_busy.value != 1:
+        problems.append("MBIST stopped by trst_n")
+
+    while dut.sts_mbist_busy.value == 1:
+        await RisingEdge(dut.clk)
+    # functional access in the first cycle after the run
+    await bench.functional_write(3, 200, (1 << 144) - 3)
+    data = await bench.functional_read(3, 200)
+    if data != (1 << 144) - 3:
+        problems.append(f"functional read after the run {data:#x}")
+    bench.fail_logs = bench.model.run(bench.elements, bench.background)
+    value = await bench.jtag.read_seg(SEG_MBIST)
+    problems += bench.check_mbist(value, "run across trst_n: ")
+    problems += await bench.check_image("run across trst_n: ")
+
+    # the repaired row of memory 7 reads back through the functional port
+    value = await bench.run()
+    for col in range(4):
+        await bench.functional_write(7, 31 * 4 + col, 0xFF)
+        data = await bench.functional_read(7, 31 * 4 + col)
+        if data != 0xFF:
+            problems.append(f"memory 7 row 31 column {col}: functional read {data:#x} after repair")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_reload_only_refuses_program(dut):
+    """In the reload-only build PROGRAM is refused and the OTP stays blank."""
+    bench = MemBench(dut)
+    await bench.start()
+    problems = []
+    bench.set_faults(1, {(2, 1, 3): 1})
+    await bench.load_program(solid_program(), 0)
+    await bench.run()
+    problems += await bench.check_image("run: ")
+    pulses = int(dut.u_otp.pulse_count.value)
+    value = await bench.program_fuses()
+    if not field(value, 17, 1):
+        problems.append("PROGRAM not refused in the reload-only build")
+    if int(dut.u_otp.pulse_count.value) != pulses or any(bench.otp_words()):
+        problems.append("the reload-only build pulsed the OTP")
+    finish(problems)
+
+
+def run_top(testcase, build="default", seed=1):
+    from cocotb_tools.runner import get_results, get_runner
+
+    build_dir = fr_runner.build(f"vmem/top_{build}", "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
+                                parameters={"NUM_NODES": 2, "CHAIN_LEN": 16})
+    # a fresh runner needs the language named, and pytest needs an absolute results path
+    results = get_runner("verilator").test(
+        test_module="test_mem_top", hdl_toplevel="fr_tb", hdl_toplevel_lang="verilog", build_dir=build_dir,
+        test_dir=build_dir, seed=seed, testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env={"FR_BUILD_NAME": build},
+        results_xml=str(Path(build_dir) / f"results_{'_'.join(testcase)}.xml"))
+    total, failed = get_results(results)
+    assert total > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+
+
+def test_mem_march():
+    run_top(["test_march_c_default", "test_two_shapes_one_step"])
+
+
+def test_mem_fuse():
+    run_top(["test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records"])
+
+
+def test_mem_resets():
+    run_top(["test_clk_reset_mid_run", "test_tck_reset_mid_run"])
+
+
+def test_mem_norow():
+    run_top(["test_two_shapes_one_step"], build="norow")
+
+
+def test_mem_reload_only():
+    run_top(["test_reload_only_refuses_program"], build="reload")

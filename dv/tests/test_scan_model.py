@@ -1,0 +1,280 @@
+# Scan transaction model against hand-worked cases and independent forms
+import binascii
+import random
+
+import numpy as np
+import pytest
+
+from model.fr_scan_model import (
+    CHAIN_MASK, CHAINS, CLEAR, CONFIG, DISABLED, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_RESYNC,
+    DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, PATTERN, STATUS,
+    ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, NodeConfig,
+    ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
+    encode_rate, header, normal, packet, payload_slot, ring_words, unring_words, unpack_words)
+
+
+def crc8_bytes(data):
+    crc = 0xFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x07) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+    return crc
+
+
+def test_clear_packet_example():
+    assert packet(CLEAR) == [0x600000EE, 0x0000C1F2]
+
+
+def test_crc_against_bytewise_forms():
+    rng = random.Random(3)
+    for _ in range(200):
+        words = [rng.getrandbits(32) for _ in range(rng.randint(1, 6))]
+        data = b"".join(w.to_bytes(4, "big") for w in words)
+        assert crc16(words) == binascii.crc_hqx(data, 0xFFFF)
+        value = rng.getrandbits(24)
+        assert crc8(value) == crc8_bytes(value.to_bytes(3, "big"))
+
+
+def test_header_fields():
+    word = header(PATTERN, FLAG_CAPTURE | FLAG_DISCARD, 0x1234)
+    fields = decode_header(word)
+    assert (fields.opcode, fields.flags, fields.length, fields.crc_ok) == (PATTERN, 5, 0x1234, True)
+    assert not decode_header(word ^ 0x100).crc_ok
+
+
+def test_config_word_layout():
+    cfg = NodeConfig(True, 10, 1, True, 6, 300)
+    assert cfg.encode() == 1 | 10 << 4 | 1 << 9 | 1 << 11 | 6 << 12 | 300 << 16
+    assert NodeConfig.decode(cfg.encode()) == cfg
+    assert cfg.stimulus == 6
+
+
+def test_config_rejection_rules():
+    good = [normal(5, 16), DISABLED]
+    assert config_reject_reason(good) is None
+    cases = [
+        [NodeConfig(True, 5, 0, False, 0, 16, reserved=2), DISABLED],
+        [normal(5, 16), NodeConfig(False, 3, 0, False, 0, 0)],
+        [normal(5, 16), NodeConfig(True, 0, 0, False, 0, 4)],
+        [normal(5, 16), NodeConfig(True, 17, 0, False, 0, 4)],
+        [normal(5, 16), NodeConfig(True, 4, 0, False, 0, 0)],
+        [NodeConfig(True, 5, 3, False, 0, 16), DISABLED],
+        [NodeConfig(True, 4, 1, True, 0, 16), DISABLED],
+        [DISABLED, DISABLED],
+        [NodeConfig(True, 16, 0, False, 15, 65535), normal(16, 1)],
+    ]
+    for configs in cases:
+        assert config_reject_reason(configs) is not None, configs
+    assert config_reject_reason([compare(1, 1, 8), DISABLED]) is None
+    assert config_reject_reason([compare(1, 1, 8), DISABLED], has_compare=False) is not None
+    # W = 5 with O = 8 in normal mode overwrites the next slot
+    assert config_reject_reason([NodeConfig(True, 5, 3, False, 0, 8)]) is not None
+
+
+def test_geometry_example():
+    geometry = Geometry([normal(5, 4), DISABLED, normal(3, 2, warmup=1)])
+    assert geometry.frame == 8
+    assert geometry.prefix[2] == 5 and geometry.rank[2] == 1
+    assert geometry.frames == 4 and geometry.pattern_words == 1
+    assert geometry.flush_words == 1
+
+
+def test_ring_repack_round_trip():
+    rng = random.Random(5)
+    for frame in (1, 26, 31, 32, 33, 100, 127):
+        geometry = Geometry([normal(min(16, frame), 4)] + [DISABLED] * 0)
+        if frame > 16:
+            widths = []
+            left = frame
+            while left:
+                widths.append(min(16, left))
+                left -= widths[-1]
+            geometry = Geometry([normal(w, 9) for w in widths])
+        words = [rng.getrandbits(32) for _ in range(geometry.pattern_words)]
+        words[-1] &= (1 << ((geometry.frames * geometry.frame - 1) % 32 + 1)) - 1
+        ring = ring_words(words, geometry, geometry.frames)
+        assert len(ring) == geometry.frames * geometry.ring_frame_words
+        assert unring_words(ring, geometry, len(words)) == words
+
+
+def test_decompressor_matches_wording():
+    table = dcmp_table()
+    rng = random.Random(7)
+    for _ in range(300):
+        state = rng.getrandbits(48)
+        inputs = rng.getrandbits(8)
+        assert table.step(state, inputs) == table.step_reference(state, inputs)
+        assert table.phase_shift(state) == table.phase_shift_reference(state)
+
+
+def test_two_step_slot():
+    table = dcmp_table()
+    state = table.slot(0, 0x1A5, 9)
+    assert state == table.step(table.step(0, 0xA5), 0x1)
+    assert table.slot(0, 0xFFFF, 3) == table.step(0, 0x7)
+
+
+def test_compactor_against_matrix():
+    rng = random.Random(11)
+    for outputs in (1, 2, 4, 8):
+        for _ in range(50):
+            scan_out = rng.getrandbits(64)
+            mask = rng.getrandbits(64)
+            matrix = compactor_matrix(mask, outputs)
+            vector = GF2(np.array([(scan_out >> c) & 1 for c in range(CHAINS)], dtype=np.uint8))
+            expected = sum(int(b) << o for o, b in enumerate(matrix @ vector))
+            assert compact(scan_out, mask, outputs) == expected
+        # every unmasked chain is seen by exactly one output
+        full = compactor_matrix(CHAIN_MASK, outputs)
+        assert np.all(np.array(full).sum(axis=0) == 1)
+        assert np.linalg.matrix_rank(np.array(full, dtype=float)) == outputs
+
+
+def test_encoder_cells_match_simulation():
+    rng = random.Random(13)
+    encoder = Encoder(8, 6, 16, 16)
+    slots = [rng.getrandbits(8) for _ in range(22)]
+    core = encoder.expand(slots)
+    for (c, i), equation in list(encoder.cells.items())[::37]:
+        value = 0
+        for k, bits in enumerate(slots):
+            for t in range(8):
+                if (equation >> (8 * k + t)) & 1:
+                    value ^= (bits >> t) & 1
+        assert value == (core.cells[i] >> c) & 1
+
+
+def test_encoding_rate():
+    rate = encode_rate(trials=1000, seed=1)
+    print(f"encoding: {100 * rate:.1f} percent of 1,000 cubes with 2 percent care bits (required 99)")
+    assert rate >= 0.99
+
+
+def single_node_model(cfg, chain_len=4):
+    model = ScanModel(num_nodes=2, chain_len=chain_len)
+    for core in model.cores:
+        core.load(0)
+    model.feed(model.config_packet([cfg, DISABLED]))
+    return model
+
+
+def test_response_lag_over_pattern_and_flush():
+    # one node, W = 1, O = 1, three shifts; chain c holds c % 2 in every cell, so the first shift unloads 0xAA..
+    cfg = normal(1, 3, outputs_code=0)
+    model = single_node_model(cfg)
+    for core in model.cores:
+        for i in range(core.length):
+            core.cells[i] = 0x5555_5555_5555_5555 if i % 2 else 0xAAAA_AAAA_AAAA_AAAA
+    first = model.feed(model.pattern_packet({0: [0, 0, 0]}))[0]
+    geometry = model.geometry
+    # 32 ones XOR to zero, so every response is 0 except via the mask
+    assert [payload_slot(first.words[1:-1], geometry, 0, k) for k in range(3)] == [0, 0, 0]
+    model.feed(model.mask_packet([1]))
+    for i in range(model.cores[0].length):
+        model.cores[0].cells[i] = 1 if i in (1, 3) else 0
+    second = model.feed(model.pattern_packet({0: [0, 0, 0]}))[0]
+    flush = model.feed(model.flush_packet())[0]
+    # previous pattern's shifts 1 and 2 land in slots 0 and 1 (masked then only by the old mask)
+    assert payload_slot(second.words[1:-1], geometry, 0, 2) == 1
+    assert [payload_slot(flush.words[1:-1], geometry, 0, k) for k in range(2)] == [0, 1]
+
+
+def test_compare_first_fail_and_status():
+    cfg = compare(1, 0, 2)
+    model = single_node_model(cfg)
+    model.cores[0].cells = [0] * model.chain_len
+    model.cores[0].cells[-1] = 1
+    model.feed(model.mask_packet([1]))
+    # slot bits: stimulus, expected, mask; shift 0 unloads 1 and shift 1 unloads 0
+    model.feed(model.pattern_packet({0: [0, 0]}))
+    model.feed(model.flush_packet({0: [0b110, 0b100]}))
+    assert not model.nodes[0].fail
+    model.cores[0].cells[-1] = 1
+    model.feed(model.pattern_packet({0: [0, 0]}))
+    model.feed(model.flush_packet({0: [0b110, 0b110]}))
+    status = model.feed(packet(STATUS, 0, [0, 0]))[0]
+    # shift 1 of pattern 1 expected 1 and saw 0
+    assert status.words[1] == (1 << 31) | (1 << 16) | 1
+    model.feed(packet(CLEAR))
+    assert model.feed(packet(STATUS, 0, [0, 0]))[0].words[1] == 0
+
+
+def test_head_rules():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    configs = [normal(4, 4), normal(2, 4)]
+    good_config = model.config_packet(configs)
+    # unconfigured: PATTERN skipped by its length
+    geometry = Geometry(configs)
+    pattern = model.pattern_packet({0: [1] * 4, 1: [2] * 4}, geometry=geometry)
+    assert model.feed(pattern) == []
+    assert model.counters[DROP_UNCONFIGURED] == 1
+    returned = model.feed(good_config)
+    assert returned[0].status == ST_COMMIT | ST_DROPPED
+    # bad header CRC: hunt, unconfigured and resync
+    bad = list(pattern)
+    bad[0] ^= 1
+    assert model.feed(bad) == []
+    assert model.counters[DROP_HDR_CRC] == 1 and not model.configured and model.resync
+    model.feed(good_config)
+    # wrong length PATTERN enters resync, then a plain PATTERN is skipped
+    model.feed(packet(PATTERN, 0, [0] * 3))
+    assert model.counters[DROP_LENGTH] == 1 and model.resync
+    assert model.feed(pattern) == []
+    assert model.counters[DROP_RESYNC] == 1
+    status = model.feed(packet(STATUS, 0, [0, 0]))[0].status
+    assert status == ST_COMMIT | ST_DROPPED | ST_RESYNC
+    # a discard-unload PATTERN ends resync, unless its CRC fails
+    discard = model.pattern_packet({0: [0] * 4, 1: [0] * 4}, FLAG_DISCARD)
+    broken = list(discard)
+    broken[1] ^= 4
+    assert model.feed(broken)[0].status == ST_CRC_ERR | ST_DROPPED | ST_RESYNC
+    assert model.counters[DROP_PAYLOAD_CRC] == 1
+    assert model.feed(discard)[0].status == ST_COMMIT
+    # rejected CONFIG
+    model.feed(model.config_packet([DISABLED, DISABLED]))
+    assert model.counters[DROP_CFG_REJECT] == 1 and not model.configured
+    # CONFIG with a bad CRC-16 is dropped whole
+    config = list(good_config)
+    config[-1] ^= 1
+    assert model.feed(config) == []
+    assert model.counters[DROP_PAYLOAD_CRC] == 2
+    assert model.feed(packet(CLEAR))[0].status == ST_COMMIT | ST_DROPPED | ST_UNCONFIGURED
+    assert model.counters == [0] * 6
+
+
+def test_unconfigured_format_error_and_hunt():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    # a CONFIG with flags set is a format error; the hunt starts at the next word
+    bad = packet(CONFIG, 1, [0, 0])
+    assert model.feed(bad) == []
+    assert model.counters[DROP_LENGTH] == 1
+    returned = model.feed(packet(CLEAR))
+    assert len(returned) == 1 and returned[0].words[0] == 0x600000EE
+
+
+def test_capture_flag_and_discard():
+    cfg = normal(8, 4, warmup=2)
+    model = single_node_model(cfg)
+    rng = random.Random(17)
+    before = [list(core.cells) for core in model.cores]
+    model.feed(model.random_pattern(rng, FLAG_CAPTURE))
+    assert model.cores[1].cells != before[1]
+    out = model.feed(model.random_pattern(rng, FLAG_DISCARD))[0]
+    assert unpack_words(out.words[1:-1]) == 0
+    assert list(model.nodes[0].pending) == [None] * LAG
+
+
+def test_x_source_response_unknown():
+    model = single_node_model(normal(8, 16), chain_len=16)
+    model.feed(model.random_pattern(random.Random(1), FLAG_CAPTURE))
+    out = model.feed(model.random_pattern(random.Random(2)))[0]
+    assert any(out.unknown)
+    core = Core(0, 16)
+    core.load(0)
+    core.capture()
+    assert bin(core.unknown[2]).count("1") + bin(core.unknown[7]).count("1") == 2
+
+
+if __name__ == "__main__":
+    pytest.main([__file__, "-q"])

@@ -1,0 +1,194 @@
+"""TAP and segment network at the top: instructions, segment reset values, updates and refusals."""
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import fr_runner
+from fr_jtag import (
+    IDCODE_DEFAULT,
+    IR_CAPTURE,
+    NUM_SEGS,
+    SEG_BIRA,
+    SEG_CAP,
+    SEG_FUSE,
+    SEG_HOST,
+    SEG_MBIST,
+    SEG_TOP,
+    SEGMENTS,
+    field,
+    reset_write_fields,
+)
+from test_mem_top import MemBench, finish, solid_program
+
+
+@cocotb.test()
+async def test_idcode_bypass_snapshot(dut):
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    value = await jtag.scan_dr_only(32)
+    if value != IDCODE_DEFAULT:
+        problems.append(f"DR after reset {value:#x}")
+    value = await jtag.idcode()
+    if value != IDCODE_DEFAULT or jtag.last_ir_capture != IR_CAPTURE:
+        problems.append(f"IDCODE {value:#x}, IR capture {jtag.last_ir_capture:#06b}")
+    rng = random.Random(7)
+    for ir in (0b1111, 0b0000, 0b0111):
+        pattern = rng.getrandbits(20)
+        captured = await jtag.bypass(pattern, 21, ir=ir)
+        if captured != pattern << 1:
+            problems.append(f"BYPASS with IR {ir:04b}: {captured:#x}, expected {pattern << 1:#x}")
+
+    # SNAPSHOT is the top segment
+    await jtag.idle(32)
+    snapshot = await jtag.snapshot()
+    top = await jtag.read_seg(SEG_TOP)
+    if snapshot != top:
+        problems.append(f"SNAPSHOT {snapshot:#x}, top segment {top:#x}")
+    if field(top, 8, 1) != 1 or field(top, 9, 1) != 1:
+        problems.append(f"top segment {top:#x}: CLK_RESET_SEEN and REPAIR_DONE expected after reset")
+    if int(dut.sts_repair_done.value) != field(top, 9, 1):
+        problems.append("sts_repair_done differs from REPAIR_DONE")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_segment_reset_values(dut):
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    await jtag.open((1 << NUM_SEGS) - 1)
+    await jtag.idle(32)
+    captured = await jtag.segnet()
+    for seg in range(NUM_SEGS):
+        write_bits = SEGMENTS[seg][1]
+        fields = captured[seg] & ((1 << write_bits) - 1)
+        if fields != reset_write_fields(seg):
+            problems.append(f"segment {seg} write fields {fields:#x}, reset value {reset_write_fields(seg):#x}")
+    cap = captured[SEG_CAP]
+    if field(cap, 56, 4) or field(cap, 60, 3):
+        problems.append(f"capture segment status {cap >> 56:#x} after reset")
+    fuse = captured[SEG_FUSE]
+    if field(fuse, 14, 1) or not field(fuse, 18, 1) or field(fuse, 19, 6):
+        problems.append(f"fuse segment {fuse:#x}: idle, repair done and no records expected")
+    if field(captured[SEG_BIRA], 4, 32):
+        problems.append("BIRA status not untested after reset")
+    if field(captured[SEG_HOST], 57, 1) != 1:
+        problems.append("host not unconfigured after reset")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_segment_write_read(dut):
+    """Write fields read back, UPD_COUNT counts, CLEAR clears CLK_RESET_SEEN."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    rng = random.Random(8)
+    writes = [
+        (SEG_CAP, [(0, 8, 3), (8, 8, 5), (16, 12, 200), (28, 12, 300), (40, 4, 0x5), (44, 8, 0x9C)]),
+        (SEG_FUSE, [(2, 8, 25), (10, 4, 3)]),
+        (SEG_BIRA, [(0, 4, 6)]),
+        (SEG_MBIST, [(6, 4, 9), (27, 3, 2)]),
+    ]
+    for seg, fields in writes:
+        await jtag.write_fields(seg, fields, settle=48)
+        value = await jtag.read_seg(seg)
+        for lsb, width, number in fields:
+            if field(value, lsb, width) != number:
+                problems.append(f"segment {seg} bits {lsb}+{width} read {field(value, lsb, width)}, wrote {number}")
+
+    # one open segment, one update: UPD_COUNT moves by one
+    await jtag.open(1 << SEG_TOP)
+    await jtag.idle(32)
+    before = field((await jtag.segnet())[SEG_TOP], 4, 4)
+    await jtag.idle(32)
+    after = field((await jtag.segnet())[SEG_TOP], 4, 4)
+    if (after - before) % 16 != 1:
+        problems.append(f"UPD_COUNT {before} -> {after} across one update")
+
+    # an instruction and a background word through the MBIST segment
+    word = rng.getrandbits(16) & 0x7FFF
+    await jtag.write_fields(SEG_MBIST, [(5, 1, 1), (6, 4, 13), (10, 16, word)], settle=48)
+    background = rng.getrandbits(32)
+    await jtag.write_fields(SEG_MBIST, [(26, 1, 1), (27, 3, 4), (30, 32, background)], settle=48)
+    value = await jtag.read_seg(SEG_MBIST)
+    if field(value, 10, 16) != word:
+        problems.append(f"instruction 13 reads {field(value, 10, 16):#x}, wrote {word:#x}")
+    # word 4 holds background bits 143:128 only
+    if field(value, 30, 32) != background & 0xFFFF:
+        problems.append(f"background word 4 reads {field(value, 30, 32):#x}, wrote {background:#x}")
+
+    await jtag.write_fields(SEG_TOP, [(0, 1, 1)], settle=48)
+    top = await jtag.read_seg(SEG_TOP)
+    if field(top, 8, 1):
+        problems.append("CLEAR left CLK_RESET_SEEN set")
+    # let the queued updates of the last scan cross before the reset
+    await jtag.idle(64)
+    await bench.clk_reset()
+    await bench.wait_repair_done()
+    top = await jtag.read_seg(SEG_TOP)
+    if not field(top, 8, 1) or field(top, 4, 4):
+        problems.append(f"after rst_n: CLK_RESET_SEEN {field(top, 8, 1)}, UPD_COUNT {field(top, 4, 4)}")
+    cap = await jtag.read_seg(SEG_CAP)
+    if cap & ((1 << 53) - 1) != reset_write_fields(SEG_CAP):
+        problems.append(f"capture fields {cap & ((1 << 53) - 1):#x} after rst_n")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_refused_while_running(dut):
+    """MBIST and fuse updates during a run are refused; an accepted update clears REFUSED."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    await bench.load_program(solid_program(), 0)
+    await bench.mbist_write([(0, 1, 1)])
+    await ClockCycles(dut.clk, 200)
+    if dut.sts_mbist_busy.value != 1:
+        problems.append("MBIST not running")
+    await jtag.write_fields(SEG_MBIST, [(5, 1, 1), (6, 4, 0), (10, 16, 0x4004)], settle=48)
+    mbist = await jtag.read_seg(SEG_MBIST)
+    await jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=48)
+    fuse = await jtag.read_seg(SEG_FUSE)
+    top = await jtag.snapshot()
+    if not field(mbist, 65, 1):
+        problems.append("MBIST update during a run not refused")
+    if not field(fuse, 17, 1):
+        problems.append("PROGRAM during a run not refused")
+    if not field(top, 21, 1):
+        problems.append("top REFUSED not set")
+    while dut.sts_mbist_busy.value == 1:
+        await ClockCycles(dut.clk, 1000)
+    await jtag.write_fields(SEG_MBIST, [(6, 4, 0)], settle=48)
+    mbist = await jtag.read_seg(SEG_MBIST)
+    if field(mbist, 65, 1):
+        problems.append("accepted MBIST update left REFUSED set")
+    if field(mbist, 10, 16) != solid_program()[0].encode():
+        problems.append(f"refused INS_WRITE changed instruction 0 to {field(mbist, 10, 16):#x}")
+    finish(problems)
+
+
+def run_top(testcase, build="default", seed=2):
+    from cocotb_tools.runner import get_results, get_runner
+
+    build_dir = fr_runner.build(f"vmem/top_{build}", "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
+                                parameters={"NUM_NODES": 2, "CHAIN_LEN": 16})
+    results = get_runner("verilator").test(
+        test_module="test_tap_top", hdl_toplevel="fr_tb", hdl_toplevel_lang="verilog", build_dir=build_dir,
+        test_dir=build_dir, seed=seed, testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        results_xml=str(Path(build_dir) / "results_test_tap_top.xml"))
+    total, failed = get_results(results)
+    assert total > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed"
+
+
+def test_tap_top():
+    run_top(None)
