@@ -15,7 +15,8 @@ lint: regcheck
 	  echo "lint $$build: slang"; \
 	  slang -q -f rtl/$$build.f --top fr_top || exit 1; \
 	done
-	@echo "lint checkers: slang"
+	@echo "lint checkers: verilator, slang"
+	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_top
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_top
 
 regcheck:
@@ -25,10 +26,7 @@ elab:
 	@mkdir -p build
 	@for build in $(BUILDS); do \
 	  echo "elab $$build"; \
-	  yosys -q -l build/elab_$$build.log -p "read_slang -f rtl/$$build.f --top fr_top; \
-	    hierarchy -check -top fr_top; proc; \
-	    select -assert-none */t:\$$dlatch */t:\$$adlatch */t:\$$dlatchsr */t:\$$sr fr_cg/* %d; \
-	    flatten; opt_clean; check -assert" || exit 1; \
+	  FR_FILELIST=rtl/$$build.f yosys -q -l build/elab_$$build.log -c tools/elab.tcl || exit 1; \
 	done
 
 test:
