@@ -29,8 +29,10 @@ elab:
 	  FR_FILELIST=rtl/$$build.f yosys -q -l build/elab_$$build.log -c tools/elab.tcl || exit 1; \
 	done
 
+JOBS ?= $(shell nproc)
+
 test:
-	$(PYTHON) -m pytest -q -rA $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup $(PYTEST_ARGS) dv/tests
 
 model:
 	@mkdir -p build/model

@@ -28,21 +28,21 @@ Plan review
      - Timeout and a second bound; a domain that misses it is dead, left out
        of later requests and counted idle until a TCK write re-enables it. No
        request is raised while its synchronized acknowledge is high.
-     - @R1@
+     - ``test_scan_capture``: dead domain, late and stuck acknowledge; ``fr_cap_chk``
    * - R2
      - A CONFIG with a CRC error is dropped, and the next PATTERN has the same
        length under the old geometry, so every node loads wrong bits.
      - high
      - A dropped or rejected CONFIG leaves the head unconfigured, and MASK,
        PATTERN and FLUSH are dropped until a good CONFIG.
-     - @R2@
+     - ``test_scan_errors``: dropped CONFIG by CRC and by header, then patterns
    * - R3
      - Compare mode, PATTERN n+1 fails its CRC. Its lag entries survive and a
        plain re-send compares uncaptured stimulus, committing a false fail.
      - high
      - A trailer without commit discards pending responses; discard-unload
        flag; recovery is n-1 with discard-unload, then n and n+1.
-     - @R3@
+     - ``test_scan_errors``: compare recovery with no false fail, and with a planted defect
    * - R4
      - The pass-start bit of a second pass's first fuse record reads 0, so
        reload resolves it into the first pass and a memory silently keeps an
@@ -50,65 +50,65 @@ Plan review
      - high
      - The record header has its own check; a payload CRC failure flags its
        memory, a header failure flags the memories it may have hidden.
-     - @R4@
+     - ``test_mem_top``: damaged records (skip, pass-start, payload, weak start bit); ``test_mem_model``: two passes with flips
    * - R5
      - All cores bypassed but one of width 1: padding each frame to a word
        puts padding through the whole pattern.
      - medium
      - Packets stay continuous for every F. Narrow frames are repacked onto
        ring words at the head and packed back at the tail.
-     - @R5@
+     - ``test_scan_basic``: one core of width 1, frame widths 1, 26, 31, 32, 127, 128, 129
    * - R6
      - A 512 x 4 and a 256 x 16 memory in one step: a row range from the
        larger memory never visits rows 256 to 511 of the first.
      - high
      - Row and column ranges are each the maximum over the step's memories,
        and collars clip both.
-     - @R6@
+     - ``test_mem_top``: two shapes in one step (memories 4 and 6, far rows), default and no-row builds
    * - R7
      - A capture PATTERN fails its CRC and the head holds the next payload for
        a release that never comes.
      - high
      - Only a committed capture trailer starts a capture and arms the hold.
-     - @R7@
+     - ``test_scan_errors``: payload CRC error on each packet type, capture PATTERN included, then traffic
    * - R8
      - The last D responses of a pattern set would land in a packet that never
        comes.
      - medium
      - A FLUSH of D frames ends a set.
-     - @R8@
+     - ``test_scan_basic`` (every set ends with FLUSH); ``make model``; ``test_scan_model``: lag over PATTERN and FLUSH
    * - R9
      - Normal mode with W = 5 and O = 8 writes responses into the next node's
        slot.
      - medium
      - Normal mode requires O <= W; the host rejects the CONFIG.
-     - @R9@
+     - ``test_scan_errors``: CONFIG rules (O above W and four other rules)
    * - R10
      - Normal mode limited to 8 stimulus bits makes widths 1 to 16 impossible
        without compare mode.
      - high
      - Normal mode takes W up to 16, stepping the decompressor twice above 8.
-     - @R10@
+     - ``test_scan_efficiency`` (normal mode, widths 1 to 16), ``test_scan_basic``: every width; not measured in the no-compare build
    * - R11
      - The capture sequence plus the drain costs 33 to 36 cycles per pattern,
        leaving efficiency at or below 97 percent.
      - medium
      - The head forwards the next header and warm-up frames during drain and
        capture and holds only the first shift word.
-     - @R11@
+     - ``test_scan_efficiency``
    * - R12
      - The BIRA must-repair update is about 35 logic levels and cannot close
        in one cycle with forwarding.
      - high
      - Only row match and merge in the one-cycle loop; counts, votes and
        allocation pipelined with clearing of stages in flight.
-     - @R12@
+     - ``test_bira_unit``: back-to-back fails on one row and on a retiring row, random sequences; ``make synth`` timing of ``fr_bira``
    * - R13
      - The collar for 1,024 x 64 counts 644 to 657 cells before fanout,
        against 650.
      - medium
      - No address pipeline and fail reduce at the group.
-     - @R13@
+     - ``make synth`` (``syn/coll.ys``): 633 cells
 
 Second reading
 --------------
@@ -132,7 +132,7 @@ Second reading
        most one per four cycles; a node's shifts are then at least four cycles
        apart and its two decompressor steps can be sequential. Efficiency for
        such a configuration is bounded by F / 128.
-     - @S1@
+     - ``test_scan_basic`` with the core models' spacing count and ``fr_node_chk``; frame widths below and at 128
    * - S2
      - Compare mode, PATTERN 5 is dropped and PATTERN 6 arrives with a good
        CRC. Its expected bits describe response 5 but the chains hold stimulus
@@ -141,13 +141,13 @@ Second reading
      - After a dropped or skipped MASK, PATTERN or FLUSH, or any bad header,
        the head enters resync and drops MASK, FLUSH and PATTERN until a
        PATTERN with the discard-unload flag.
-     - @S2@
+     - ``test_scan_errors``: payload CRC and length errors on MASK, PATTERN and FLUSH with recovery; ``make model``
    * - S3
      - A CONFIG with a corrupted header is dropped as a bad header, so the old
        geometry stays active and a later PATTERN of the same length passes.
      - high
      - Every header CRC failure makes the head unconfigured.
-     - @S3@
+     - ``test_scan_errors``: dropped CONFIG by header; ``make model``
    * - S4
      - A weak start bit reads 0, reload ends the image early and later
        programming overwrites burned records.
@@ -155,18 +155,47 @@ Second reading
      - The image ends after the last non-blank slot; a non-blank slot with
        start 0 is a failed header, and appends go after the last non-blank
        slot.
-     - @S4@
+     - ``test_mem_top``: damaged records, weak start bit of a second pass
    * - S5
      - A controller accepts a request just before the timeout and pulses after
        the request was dropped, corrupting the next pattern's load.
      - high
      - A timed-out request stays high and the host stays held until the
        acknowledge rises and falls, or the domain goes dead.
-     - @S5@
+     - ``test_scan_capture``: late acknowledge after the timeout
    * - S6
      - A bad header bit in the first record of a pass discards every later
        record of that pass.
      - high
      - Reload tries each candidate index against the next records' CRC, which
        covers the index, and flags only the memories in the gap.
-     - @S6@
+     - ``test_mem_top``: damaged records, skip of the first record; ``test_mem_model``: two passes with flips
+
+Found during design
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A bit-line defect plus two single cells: the fifth table row arrives
+       before the bit-line's column reaches its third row, so BIRA called the
+       map unrepairable. Agreement with the exhaustive allocator was 93.95
+       percent on mixed random maps.
+     - medium
+     - A fifth row may stay in the table until the must-repair rules have run;
+       only five rows left after them is an overflow. Agreement rose to 97.25
+       percent, still under 99 (listed in the README).
+     - ``test_bira_unit``: agreement on 2,000 maps, random sequences
+   * - D2
+     - A pad gap inside a frame below 128 bits let the later words of two
+       frames reach a node 3 cycles apart, though frame starts were 4 apart.
+     - high
+     - Each word position of a frame is paced on its own.
+     - ``test_scan_basic`` with 16 nodes and pad gaps; ``fr_host_chk``

@@ -232,7 +232,8 @@ returned header and payload, and its status field holds these bits.
      - the packet's CRC-16 did not match
    * - 2
      - DROPPED
-     - a drop counter advanced since the previous returned trailer
+     - a drop counter advanced since the previous returned trailer (a
+       saturated counter does not advance)
    * - 3
      - RESYNC
      - the head is in the resync state after this packet
@@ -284,8 +285,12 @@ or C of 0; in normal mode O is above W; in compare mode W is not I + 2 x O for
 some stimulus width I of at least 1, or the build has no compare; no node is
 enabled; or the PATTERN length ceil(N x F / 32) is above 65,535.
 
-From an accepted CONFIG every node knows its own word and these sums over the
-enabled nodes: F, the sum of W (the frame width); its prefix offset, the sum of
+Nodes parse the CONFIG in place. From its header until its trailer a node is
+bypassed and holds no configuration, and only a trailer with COMMIT makes the
+new configuration active; the CONFIG also discards pending responses, sets
+every chain mask to 1 and clears the pattern count, but leaves the sticky fail
+alone. From an accepted CONFIG every node knows its own word and these sums
+over the enabled nodes: F, the sum of W (the frame width); its prefix offset, the sum of
 W over the enabled nodes ahead of it; N, the largest P + C (frames per
 pattern); and its rank, the number of enabled nodes ahead of it. The host keeps
 the same values.
@@ -310,10 +315,12 @@ decompressor steps and the chains shift once. Slots ``P + C`` to ``N - 1`` are
 unused and their stimulus is ignored.
 
 The chains of a core can shift at most once every 4 ``clk`` cycles (133 MHz).
-When F is 128 or more, ring words are the packet words, and a node's slots
+When F is 128 or more, ring words are When F is 128 or more, ring words are the packet words, and a node's slots
 complete at least 4 words apart. When F is below 128 the head repacks each
 frame to start on a fresh ring word, so a frame takes ceil(F / 32) ring words,
-and sends frames at most one every 4 cycles, with idle cycles between. The tail
+and sends each word of a frame at least 4 cycles after the same word of the
+previous frame, with idle cycles between. The pacing carries over from one
+PATTERN or FLUSH to the next. The tail
 packs the frames back, so the packet on the pads has the same length and layout
 in both directions. The largest share of bus bits that can carry payload is
 then F / 128, set by the shift rate of the cores.
@@ -348,7 +355,10 @@ Chains, compactor and responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A shift is a one-cycle ``core_shift`` pulse with ``core_si`` valid in the same
-cycle. The core shifts on that clock edge, and the value on ``core_so`` in
+cycle. It comes one cycle after the ring word that completes the slot passes
+the node, or two cycles when I is above 8, so a node's last shift of a pattern
+can come in the cycle its trailer leaves the node, and the capture sequence
+starts later than that. The core shifts on that clock edge, and the value on ``core_so`` in
 that cycle is the bit the shift unloads. Two shifts of one core are at least 4
 cycles apart, and ``core_so`` is stable for at least 3 cycles before a shift.
 
@@ -368,7 +378,8 @@ slots of the next PATTERN or of a FLUSH. A slot with no pending response is
 returned as all zeros; every slot of every enabled node is overwritten on the
 way back. Padding bits return as zero.
 
-Pending responses are discarded by a CONFIG, by a trailer without COMMIT, and
+Pending responses are discarded by a CONFIG, by any trailer without COMMIT
+(STATUS and CLEAR included), and
 by a PATTERN with the discard-unload flag, which also writes zeros into all its
 slots, runs no compare and discards the pending entries it creates.
 
@@ -446,6 +457,13 @@ states besides normal operation, and these rules drive them.
   returns if its own CRC-16 fails. STATUS and CLEAR pass in every state.
 
 The head is unconfigured after reset and after a FORCE_UNCONFIGURED write.
+A few orderings are fixed as follows. The length is checked before the
+unconfigured and resync states are applied, so a wrong length is a length drop
+and a hunt in any state. A packet skipped while both unconfigured and in
+resync counts as unconfigured. A CONFIG with both a CRC-16 failure and a rule
+violation counts as a payload CRC drop. A hunt counts its bad CRC-8 once, and
+a word with a good CRC-8 found by the hunt is taken as a header with all the
+checks above. N can reach 65,550, so the length check uses a 17-bit N.
 
 A trailer without COMMIT makes every node discard what the packet would have
 changed: compare results and pending responses are dropped, a MASK leaves the
@@ -455,7 +473,8 @@ from a lost pattern ``n + 1`` by sending ``n - 1`` with the discard-unload
 flag, then MASK as needed and ``n`` and ``n + 1`` again. After a header CRC
 failure it first sends CONFIG.
 
-Six saturating 8-bit drop counters, cleared by CLEAR and by the host segment,
+Six saturating 8-bit drop counters, cleared by the host segment and by a CLEAR
+when its committed trailer leaves the head,
 count by cause: header CRC, length or format, payload CRC-16 (any opcode,
 CONFIG included), CONFIG rejected by a rule, skipped while unconfigured, and
 skipped in resync.
@@ -473,6 +492,14 @@ COMMIT reaches the tail. ``fr_cap`` then:
    its acknowledge to fall;
 4. when every requested domain has finished, waits WINDOW cycles, raises
    ``scan_en``, waits SETTLE cycles and releases the host.
+
+A SETTLE or WINDOW of 0 acts as 1. A request is raised SETTLE cycles after
+``scan_en`` falls, and the host is released SETTLE cycles after ``scan_en``
+rises. If a domain's acknowledge is still high when its request is due,
+``fr_cap`` waits for it to fall, at most RELEASE cycles, and past that the
+domain is dead. A ``cap_start`` in the cycle of the release starts the next
+sequence at once, and after a ``clk`` reset no request is raised until the
+acknowledge synchronizers show the real acknowledges (two cycles).
 
 A clock controller issues its pulses after it sees the request and then raises
 its acknowledge. When an acknowledge has not risen TIMEOUT cycles after its
@@ -502,7 +529,9 @@ is quiet. The unit holds the update and shows PENDING, the head stops taking
 packets at the next packet boundary, waits until the ring is empty and no
 capture runs, applies the update and resumes. A second update to the same
 segment before it is applied replaces the first. An update that sets no action
-bit and leaves every field at its current value is ignored.
+bit and leaves every field at its current value is ignored and leaves a
+pending update in place, so a read-back scan never undoes a pending change. A
+capture-segment CLEAR also applies the field values sent with it.
 
 Bus efficiency
 ~~~~~~~~~~~~~~
@@ -655,8 +684,10 @@ At step start each BIRA engine loads the current repair of its memory. After
 the last operation and the last compare, the step ends, each BIRA engine
 finishes its analysis, the fuse controller writes the results into the repair
 image and shifts the whole repair chain from it, and then the next step
-starts, so a retest runs with the repairs applied. After the last step MBIST
-shows DONE and FAIL. A START is refused while MBIST runs or before
+starts, so a retest runs with the repairs applied. The step ends 4 cycles
+after its last command, one cycle after the last possible fail record. After
+the last step MBIST shows DONE and FAIL. While MBIST runs the functional ports
+are blocked. A START is refused while MBIST runs or before
 ``sts_repair_done``.
 
 Collar
@@ -666,7 +697,8 @@ The collar steers rows and columns in both test and functional mode. The row
 CAM has two entries, each a valid bit and a row. A logical row that matches
 entry 1 goes to spare row 1, else one that matches entry 0 goes to spare row 0,
 else to itself. The column shift takes the two skipped physical columns ``c0 <
-c1`` (each with a valid bit, and with one repair only ``c0`` is valid). Logical
+c1`` (each with a valid bit, and with one repair only ``c0`` is valid; other
+register contents are not allowed and steer undefined data). Logical
 bit ``i`` is stored in physical column ``k``, where ``j = i + (c0v & (i >=
 c0))`` and ``k = j + (c1v & (j >= c1))``, in both the write and the read path.
 
@@ -682,7 +714,8 @@ Repair register and repair chain
 
 Every collar's repair register is a segment of one serial repair chain, and it
 is loaded only by shifting that chain. With ``CW = clog2(W + 2)`` and ``RW =
-clog2(ROWS)`` its bits, from bit 0, are: ``c0`` valid, ``c0`` (CW bits), ``c1``
+clog2(ROWS)`` its bits, from bit 0, are (the register has no reset, and the
+reload after reset loads it before any access): ``c0`` valid, ``c0`` (CW bits), ``c1``
 valid, ``c1`` (CW bits), row entry 0 valid, its row (RW bits), row entry 1
 valid, its row (RW bits). Without row repair the row fields are absent. The
 chain runs from the fuse controller into memory 0, through every memory in
@@ -731,16 +764,23 @@ For each fail record (row ``r``, logical failing bits, spare hit):
 2. If the hit names spare ``s``, mark spare ``s`` bad. Row ``r`` stays mapped
    to it but the row now needs new coverage.
 3. Drop the record if row ``r`` has a new spare row or no column is left.
-4. Merge the columns into the table entry of row ``r``, or add an entry. A
-   fifth row makes the memory unrepairable.
-5. Apply the must-repair rules until none applies. A row with more failing
+4. Merge the columns into the table entry of row ``r``, or add an entry. The
+   table may hold a fifth row only until step 5 ends.
+5. Apply the must-repair rules until none applies, counting a fifth row like
+   the others. If a fifth row is still there afterwards, the memory is
+   unrepairable. A row with more failing
    columns than free spare columns takes a free good spare row (it is removed
    from the table); if there is none the memory is unrepairable. A column
    failing in more table rows than there are free good spare rows takes a free
    spare column (it is cleared from every entry, and empty entries are
-   removed); if there is none the memory is unrepairable.
+   removed); if there is none the memory is unrepairable. Each round first
+   gives every over-limit row, in table order, the lowest free good spare row,
+   and only if there is none takes the lowest over-limit column; rounds repeat
+   until one allocates nothing.
 
-At step end the remaining entries are covered by trying the orders RRCC, RCRC,
+Fail records count from the cycle of ``mb_step_start`` through the cycle of
+``mb_step_end``. At step end the remaining entries are covered by trying the
+orders RRCC, RCRC,
 RCCR, CRRC, CRCR and CCRR in turn, each letter dropped where no free good spare
 of that kind is left. An order is applied greedily: each letter covers the
 first entry in table order that still has an uncovered column, with its row
@@ -751,9 +791,10 @@ row repair only the columns are tried.
 The new repair keeps the old skips and adds the new ones, sorted so that ``c0
 < c1``. A spare row given a new row gets an entry for it. A bad spare row whose
 row has been given the other spare row loses its entry; otherwise it keeps it.
-The status is UNREPAIRABLE (the image keeps the old repair), REPAIRED when the
+An R letter takes the lowest free good spare row. The status is UNREPAIRABLE
+(the engine returns the old repair and the image keeps it), REPAIRED when the
 new repair differs from the old one, and CLEAN otherwise. A memory with no
-fail records is CLEAN.
+fail records is CLEAN and returns its old repair unchanged.
 
 Fuse record
 ~~~~~~~~~~~
@@ -783,8 +824,9 @@ to ``68i + 67``, 60 slots in all.
      - CRC-16/CCITT (``0x1021``, initial ``0xFFFF``) over record bits 0 to 51
        then the 4 bits of the memory index, each from bit 0
 
-A record's memory index is the previous record's index plus 1 plus its skip,
-or its skip on a pass's first record. A blank slot reads all zeros. The image
+A check value is stored with its bit ``k`` at record bit ``6 + k`` (CRC-4) or
+``52 + k`` (CRC-16). A record's memory index is the previous record's index
+plus 1 plus its skip, or its skip on a pass's first record. A blank slot reads all zeros. The image
 ends after the last non-blank slot; a non-blank slot whose start bit reads 0
 is a record with a failed header.
 
@@ -806,9 +848,17 @@ applies the records in slot order and then shifts the repair chain and raises
   the number of records since then plus its skip. The first index whose CRC-16
   matches resolves it, and every memory between the last resolved index and
   that one is flagged. A record that matches no index is itself lost.
+* A failed header may have hidden a pass start, so a later record with a good
+  header is also tried from the index it would have if that failed header had
+  started a pass: the number of records since the failed header, plus its
+  skip. If it resolves at or below the last resolved index, memories 0 up to
+  that index are flagged as well.
+* A blank slot inside the image counts as a failed header. A pass-start
+  header whose index is beyond the memory list first ends the lost pass and
+  then loses the position.
 * A pass-start bit in a good header restarts the index count and ends a lost
   position. When a pass or the image ends with the position lost, every memory
-  after the last resolved index is flagged.
+  without a good record since the loss is flagged.
 
 A later record for a memory supersedes an earlier one. Because the CRC covers
 the resolved index, a wrong position gives a bad record, never a wrong repair.
@@ -820,10 +870,15 @@ A PROGRAM write appends one record for every memory whose changed bit is set,
 in index order, after the last non-blank slot, as one pass. If they do not all
 fit it programs nothing and sets FULL. For each bit to be set it senses the
 word and pulses only bits that read 0, so a burned bit is never pulsed again.
-Then it reads the new records back and checks their headers and CRCs; a
-mismatch sets PROG_ERROR. Changed bits are cleared when the pass is
-programmed. PROGRAM is refused while the fuse controller or MBIST is busy, and
-in the reload-only build.
+Then it reads the new records back and checks their start bits, header checks
+and CRCs against the expected indexes; a mismatch sets PROG_ERR. A memory's
+changed bit is cleared when its record is built, so a REPAIRED result that
+arrives during the pass sets it again. PROGRAM is refused while the fuse
+controller or MBIST is busy, and in the reload-only build. REPAIR_DONE stays
+high during PROGRAM, so MBIST can start while a pass is programmed, and it
+drops during a RELOAD. PROGRAM and RELOAD in one write program the pass and
+then reload. A SENSE below 2 acts as 2, and a PULSE of 0 burns nothing, so its
+read-back sets PROG_ERR.
 
 OTP interface
 ~~~~~~~~~~~~~
@@ -885,8 +940,11 @@ segment captures its read view. In Update-DR the insertion bits take their new
 values, and every segment that was open during the shift sends its write
 fields, the low bits of the segment, to the ``clk`` side. The read view is the
 latest status snapshot, which the ``clk`` side refreshes continuously, so
-status can be a few TCK cycles old; write fields read back their current
-values. An action bit reads 0.
+status can be a few TCK cycles old: a ``clk`` side change is seen by a
+Capture-DR at most 9 TCK cycles later. Write fields read back their current
+values and an action bit reads 0. The updates of one Update-DR cross one
+segment at a time, lowest index first, and a segment update that is still
+queued when the next Update-DR comes is replaced by the newer one.
 
 An update that sets no action bit and changes no field is ignored. An update of
 the MBIST segment while MBIST runs, or of the fuse segment while the fuse
@@ -940,7 +998,8 @@ above.
    * - 7:4
      - UPD_COUNT
      - read
-     - updates applied on the ``clk`` side, modulo 16
+     - segment updates delivered to the ``clk`` side, modulo 16, including
+       those that their unit then ignores or refuses
    * - 8
      - CLK_RESET_SEEN
      - read
@@ -1102,7 +1161,13 @@ above.
      - read
      - sticky fail per memory in the last run
 
-The instruction store and background reset to zero.
+The instruction store and background reset to zero. INS_DATA and BG_DATA have
+no register of their own: they read the addressed word, and a changed value is
+stored only with INS_WRITE or BG_WRITE. BG_INDEX 5 to 7 writes nothing and
+reads zero, and word 4 holds bits 15:0 only. When START comes in the same
+update as a write, the write happens first and the run uses the new contents.
+A refused update is refused whole. DONE and FAIL hold until the next START,
+STEP keeps the last step after a run, and MEM_FAIL is cleared at START.
 
 .. list-table:: BIRA segment
    :header-rows: 1

@@ -42,6 +42,7 @@ class ScanBench:
         self.last_requests = 0
         self.request_log = []
         self.in_reset = True
+        self.drop_offer = False
         self.reset_violations = []
         self.ready_seen_after_reset = None
         self.core_shifts = [0] * self.num_nodes

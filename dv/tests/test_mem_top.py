@@ -726,10 +726,12 @@ async def test_reload_only_refuses_program(dut):
     finish(problems)
 
 
-def run_top(testcase, build="default", seed=1):
+def run_top(testcase, build="default", seed=1, tag=None):
     from cocotb_tools.runner import get_results, get_runner
 
-    build_dir = fr_runner.build(f"vmem/top_{build}", "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
+    # each group of tests has its own build, so that groups can run side by side
+    name = f"vmem/top_{build}" + (f"_{tag}" if tag else "")
+    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
                                 parameters={"NUM_NODES": 2, "CHAIN_LEN": 16})
     # a fresh runner needs the language named, and pytest needs an absolute results path
     results = get_runner("verilator").test(
@@ -743,15 +745,15 @@ def run_top(testcase, build="default", seed=1):
 
 
 def test_mem_march():
-    run_top(["test_march_c_default", "test_two_shapes_one_step"])
+    run_top(["test_march_c_default", "test_two_shapes_one_step"], tag="march")
 
 
 def test_mem_fuse():
-    run_top(["test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records"])
+    run_top(["test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records"], tag="fuse")
 
 
 def test_mem_resets():
-    run_top(["test_clk_reset_mid_run", "test_tck_reset_mid_run"])
+    run_top(["test_clk_reset_mid_run", "test_tck_reset_mid_run"], tag="resets")
 
 
 def test_mem_norow():

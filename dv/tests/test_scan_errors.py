@@ -8,8 +8,8 @@ import pytest
 from fr_pads import ScanBench, run_cocotb
 from fr_scan_stimulus import compare_configs, random_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    CLEAR, CONFIG, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE, FLAG_DISCARD,
-    FLUSH, MASK, PATTERN, STATUS, packet)
+    CLEAR, CONFIG, DISABLED, DROP_CFG_REJECT, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE, FLAG_DISCARD,
+    FLUSH, MASK, PATTERN, STATUS, NodeConfig, packet)
 
 OPCODES = (CONFIG, MASK, PATTERN, FLUSH, STATUS, CLEAR)
 
@@ -128,6 +128,39 @@ async def test_format_errors(dut):
     await bench.quiet()
     assert bench.model.counters[DROP_LENGTH] >= 3
     await recover(bench, rng, configs, patterns[-1])
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_config_rules(dut):
+    """CONFIGs that break a rule are dropped whole, counted, and leave the head unconfigured."""
+    bench = ScanBench(dut)
+    await bench.start()
+    rng = random.Random(24)
+    configs = random_configs(rng, bench.num_nodes, shifts=16)
+    patterns = await configure(bench, rng, configs)
+    broken = [
+        # normal mode with eight outputs on a 5-bit slot
+        [NodeConfig(True, 5, 3, False, 0, 8)] + configs[1:],
+        # compare mode whose width leaves no stimulus bit
+        [NodeConfig(True, 4, 1, True, 0, 8)] + configs[1:],
+        # a reserved bit set
+        [NodeConfig(True, 4, 2, False, 0, 8, reserved=2)] + configs[1:],
+        # a disabled node with a field set
+        [NodeConfig(False, 3, 0, False, 0, 0)] + configs[1:],
+        # no node enabled
+        [DISABLED] * bench.num_nodes,
+    ]
+    for words in broken:
+        before = bench.model.counters[DROP_CFG_REJECT]
+        bench.submit(bench.model.config_packet(words))
+        # skipped while unconfigured
+        bench.submit(bench.model.random_pattern(rng, FLAG_CAPTURE))
+        bench.submit(status_packet(bench))
+        await bench.quiet()
+        assert bench.model.counters[DROP_CFG_REJECT] == before + 1
+        assert not bench.model.configured
+        await recover(bench, rng, configs, patterns[-1])
     bench.check_timing()
 
 
