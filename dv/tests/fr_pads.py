@@ -325,10 +325,7 @@ def run_cocotb(module, name, num_nodes=16, build="default", testcase=None, chain
 
     os.environ.setdefault("FR_BUILD_DIR", str(fr_runner.ROOT / "build" / "vscan"))
     fr_runner.BUILD = fr_runner.Path(os.environ["FR_BUILD_DIR"])
-    # FR_EXTRA_SOURCES lets a local run add units that the file list does not name yet
-    listed = {str(path) for path in fr_runner.read_filelist(fr_runner.BUILDS[build])[0]}
-    extra = [name for name in os.environ.get("FR_EXTRA_SOURCES", "").split() if str(fr_runner.ROOT / name) not in listed]
-    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=extra + ["dv/tb/fr_tb.sv"],
+    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
                                 parameters={"NUM_NODES": num_nodes, "CHAIN_LEN": chain_len})
     results = run_module(build_dir, "fr_tb", module, seed=seed, testcase=testcase,
                          extra_env={"FR_NUM_NODES": str(num_nodes), "FR_CHAIN_LEN": str(chain_len),

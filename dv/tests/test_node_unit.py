@@ -228,9 +228,7 @@ async def test_node_compare(dut):
 def test_node_unit():
     os.environ.setdefault("FR_BUILD_DIR", str(fr_runner.ROOT / "build" / "vscan"))
     fr_runner.BUILD = build_path("")
-    listed = {str(path) for path in fr_runner.read_filelist("rtl/fr_top.f")[0]}
-    extra = [name for name in os.environ.get("FR_EXTRA_SOURCES", "").split() if str(fr_runner.ROOT / name) not in listed]
-    build_dir = fr_runner.build("node_unit", "fr_node", tb_models=False, extra_sources=extra)
+    build_dir = fr_runner.build("node_unit", "fr_node", tb_models=False)
     from cocotb_tools.runner import get_results
     total, failed = get_results(run_module(build_dir, "fr_node", "test_node_unit", seed=4))
     assert total > 0 and failed == 0, f"{failed} of {total} node unit tests failed"

@@ -26,7 +26,8 @@ module fr_coll_chk #(
 );
 
   // checks start at the first reset, since the state before it is random
-  logic reset_seen_q = 1'b0;
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
   always @(negedge rst_n) reset_seen_q <= 1'b1;
   wire checking = rst_n && reset_seen_q;
 
