@@ -94,7 +94,7 @@ extracted.
 | --- | --- | --- | --- |
 | Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,086 cells | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 633 cells (`syn/coll.ys`; 812 with the hierarchy flattened) | `make synth` |
-| Setup at 1,876 ps, every unit | no negative slack | worst +416 ps (`fr_bira`) after buffering; raw netlists fail on high-fanout nets | `make synth` |
+| Setup at 1,876 ps, every unit | no negative slack | none negative after buffering: `fr_node` 0 ps with 270 ps borrowed by its clock-gate latches, the others +416 ps (`fr_bira`) or more; raw netlists fail on high-fanout nets | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 91.36 (F = 118), 92.92 (F = 120), 99.66 (F = 160), 90.60 (F = 117) percent on seeds 1 to 4 | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 | `make test` (`test_scan_model`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps | at least 99 percent, never optimistic | 97.25 percent (memory 1, RTL), never optimistic; the misses are printed | `make test` (`test_bira_unit`) |
