@@ -126,5 +126,6 @@ are marked as expected failures (strict), so CI shows them and does not fail on 
 - The SymbiYosys proof of the slot invariant (3 nodes, 4-bit bus) is not built.
 - The coverage, formal and mutant CI targets are not built.
 - Bus efficiency is not measured in the no-compare build.
-- CI takes far longer than the ten-minute aim: the memory top tests simulate about 1.3 million
-  cycles of the whole design.
+- CI takes far longer than the ten-minute aim: `make test` took 45 minutes on 8 cores (45 passed,
+  5 expected failures), most of it the fuse tests, which simulate the whole design for over a
+  million cycles. A 2-core machine will take several times longer.
