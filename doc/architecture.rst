@@ -98,6 +98,92 @@ frame stride after each slot, so no node divides. A slot of more than 8
 stimulus bits steps the decompressor twice; the node has four cycles between
 slots, so the two steps are sequential.
 
+The slot tracking of a node is its own module, ``fr_node_ring``, written for
+any ring word width so that the slot invariant can be proved on a 4-bit ring.
+It sees the ring word and the node's geometry and knows nothing of opcodes or
+CONFIG words; ``fr_node`` decodes those and owns the ring register. Its ports
+are fixed as below, because the proof harness instantiates it directly.
+
+.. list-table:: ``fr_node_ring`` parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``WORD_W``, ``WORD_BITS_W``
+     - param
+     -
+     - ring word width (32) and its log2 (5)
+   * - ``SLOT_W``, ``SLOT_W_W``
+     - param
+     -
+     - largest slot width (16, at most ``WORD_W``) and the width of a W value (5)
+   * - ``SKIP_W``, ``COUNT_W``
+     - param
+     -
+     - width of a word count (5) and of a slot count (17)
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous reset
+   * - ``ri_valid``, ``ri_sop``, ``ri_eop``, ``ri_data``
+     - in
+     - 1, 1, 1, ``WORD_W``
+     - ring word entering the node
+   * - ``pkt_live``
+     - in
+     - 1
+     - sampled with a header word: the packet carries slots of this node
+       (PATTERN or FLUSH, node configured and enabled)
+   * - ``slot_count``
+     - in
+     - ``COUNT_W``
+     - slots of this node in the packet (N or D), sampled with the header
+   * - ``slot_width``
+     - in
+     - ``SLOT_W_W``
+     - W, 1 to ``SLOT_W``, stable while a packet passes
+   * - ``prefix_words``, ``prefix_bits``
+     - in
+     - ``SKIP_W``, ``WORD_BITS_W``
+     - prefix offset ``x = prefix_words x WORD_W + prefix_bits``, stable
+   * - ``stride_words``, ``stride_bits``
+     - in
+     - ``SKIP_W``, ``WORD_BITS_W``
+     - ring stride S in the same form, at least ``WORD_W``, stable
+   * - ``wb_data``
+     - in
+     - ``SLOT_W``
+     - value written into the next slot to start, sampled in its first word
+   * - ``slot_start``
+     - out
+     - 1
+     - the input word holds the first bit of a slot; ``wb_data`` is taken
+   * - ``slot_done``
+     - out
+     - 1
+     - the input word holds the last bit of slot ``slot_index``
+   * - ``slot_index``
+     - out
+     - ``COUNT_W``
+     - index of the slot completing, counted from 0 in each packet
+   * - ``slot_data``
+     - out
+     - ``SLOT_W``
+     - the W bits of that slot with ``slot_done``, bit ``t`` being slot bit ``t``;
+       bits at and above W are undefined
+   * - ``wo_data``
+     - out
+     - ``WORD_W``
+     - ``ri_data`` with every bit of this node's slots replaced by the
+       ``wb_data`` bit of its slot, combinational
+
+Slot ``k`` of a packet is ring stream bits ``kS + x`` to ``kS + x + W - 1``,
+counted over the payload words from the first after the header. Both
+``slot_start`` and ``slot_done`` can be high in one cycle, for the same slot or
+for the end of one slot and the start of the next.
+
 Responses are written with a fixed lag of two slots. The response of a shift is
 only stable a cycle after the shift, and two slots later the node's slot is at
 least eight cycles away, which leaves a registered compactor and a registered

@@ -285,15 +285,51 @@ or C of 0; in normal mode O is above W; in compare mode W is not I + 2 x O for
 some stimulus width I of at least 1, or the build has no compare; no node is
 enabled; or the PATTERN length ceil(N x F / 32) is above 65,535.
 
-Nodes parse the CONFIG in place. From its header until its trailer a node is
-bypassed and holds no configuration, and only a trailer with COMMIT makes the
-new configuration active; the CONFIG also discards pending responses, sets
-every chain mask to 1 and clears the pattern count, but leaves the sticky fail
-alone. From an accepted CONFIG every node knows its own word and these sums
-over the enabled nodes: F, the sum of W (the frame width); its prefix offset, the sum of
-W over the enabled nodes ahead of it; N, the largest P + C (frames per
-pattern); and its rank, the number of enabled nodes ahead of it. The host keeps
-the same values.
+The head computes every geometry figure once, while it checks a stored
+CONFIG, and sends it on the ring with the CONFIG, so that no node adds or
+compares across other nodes' words. The figures are F, the sum of W over the
+enabled nodes (the frame width); N, the largest P + C (frames per pattern);
+the ring stride S (below); and for each enabled node its prefix offset, the sum
+of W over the enabled nodes ahead of it, and its rank, the number of enabled
+nodes ahead of it. On the ring the CONFIG header is the pad header unchanged
+and the payload has 1 + 2 x NUM_NODES words: the common word, then for each
+node position ``n`` its pad CONFIG word (payload word ``1 + 2n``) and its
+geometry word (payload word ``2 + 2n``). The tail drops the common and
+geometry words, so the returned CONFIG has the pad layout and length.
+
+.. list-table:: Ring-side CONFIG common word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 16:0
+     - N, frames per pattern
+   * - 21:17
+     - stride words, ``S >> 5``
+   * - 26:22
+     - stride bits, ``S & 31``
+   * - 31:27
+     - zero
+
+.. list-table:: Ring-side CONFIG geometry word (all zero for a disabled node)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 16:0
+     - span, P + C
+   * - 21:17
+     - prefix words, ``x >> 5``
+   * - 26:22
+     - prefix bits, ``x & 31``
+   * - 31:27
+     - rank
+
+From its header until its trailer a node is bypassed and holds no
+configuration, and only a trailer with COMMIT makes the new configuration
+active. The CONFIG also discards pending responses, sets every chain mask to 1
+and clears the pattern count, but leaves the sticky fail alone. The host keeps
+the same figures.
 
 Frames and slots
 ~~~~~~~~~~~~~~~~
@@ -315,15 +351,15 @@ decompressor steps and the chains shift once. Slots ``P + C`` to ``N - 1`` are
 unused and their stimulus is ignored.
 
 The chains of a core can shift at most once every 4 ``clk`` cycles (133 MHz).
-When F is 128 or more, ring words are When F is 128 or more, ring words are the packet words, and a node's slots
-complete at least 4 words apart. When F is below 128 the head repacks each
-frame to start on a fresh ring word, so a frame takes ceil(F / 32) ring words,
-and sends each word of a frame at least 4 cycles after the same word of the
-previous frame, with idle cycles between. The pacing carries over from one
-PATTERN or FLUSH to the next. The tail
-packs the frames back, so the packet on the pads has the same length and layout
-in both directions. The largest share of bus bits that can carry payload is
-then F / 128, set by the shift rate of the cores.
+When F is 128 or more, ring words are the packet words, the ring stride S is
+F, and a node's slots complete at least 4 words apart. When F is below 128 the
+head repacks each frame to start on a fresh ring word, so a frame takes
+ceil(F / 32) ring words and S is 32 x ceil(F / 32). It sends each word of a
+frame at least 4 cycles after the same word of the previous frame, with idle
+cycles between, and the pacing carries over from one PATTERN or FLUSH to the
+next. The tail packs the frames back, so the packet on the pads has the same
+length and layout in both directions. The largest share of bus bits that can
+carry payload is then F / 128, set by the shift rate of the cores.
 
 Decompressor
 ~~~~~~~~~~~~

@@ -64,6 +64,25 @@ localparam FR_CFG_P_W = 4;
 localparam FR_CFG_C_LSB = 16;
 localparam FR_CFG_C_W = 16;
 
+// ring-side CONFIG payload: the common word, then per node position its pad
+// CONFIG word and its geometry word (payload words 0, 1 + 2n, 2 + 2n)
+localparam FR_RCFG_N_LSB = 0;
+localparam FR_RCFG_N_W = 17;
+localparam FR_RCFG_SW_LSB = 17;
+localparam FR_RCFG_SW_W = 5;
+localparam FR_RCFG_SB_LSB = 22;
+localparam FR_RCFG_SB_W = 5;
+
+// ring-side geometry word of one node, all zero for a disabled node
+localparam FR_GEO_SPAN_LSB = 0;
+localparam FR_GEO_SPAN_W = 17;
+localparam FR_GEO_PW_LSB = 17;
+localparam FR_GEO_PW_W = 5;
+localparam FR_GEO_PB_LSB = 22;
+localparam FR_GEO_PB_W = 5;
+localparam FR_GEO_RANK_LSB = 27;
+localparam FR_GEO_RANK_W = 5;
+
 // node STATUS word
 localparam FR_NST_SHIFT_LSB = 0;
 localparam FR_NST_SHIFT_W = 16;
