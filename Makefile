@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILDS := fr_top fr_top_nocmp fr_top_reload fr_top_norow
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test synth model regcheck clean
+.PHONY: all lint elab test coverage formal mutants synth model regcheck clean
 
 all: lint elab test
 
@@ -33,6 +33,15 @@ JOBS ?= $(shell nproc)
 
 test:
 	$(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup $(PYTEST_ARGS) dv/tests
+
+coverage:
+	$(PYTHON) tools/coverage.py
+
+formal:
+	$(MAKE) -C formal
+
+mutants:
+	$(PYTHON) tools/mutants.py run
 
 model:
 	@mkdir -p build/model
