@@ -335,33 +335,46 @@ class FaultyMemory:
         """Same fail log for stuck-at faults and a program that reads what it wrote."""
         mem = self.mem
         inverse = {}
-        for row in range(mem.rows):
-            prow, hit = repair.row_map(row, mem.rows)
-            inverse[prow] = (row, hit)
+        for spare, prow in ((0, mem.rows), (1, mem.rows + 1)):
+            valid, row = repair.spare_row(spare)
+            if valid and (spare == 1 or not (repair.r1v and repair.r1 == row)):
+                inverse[prow] = (row, spare + 1)
         logical_of = {repair.phys_col(bit): bit for bit in range(mem.width)}
-        cells = {}
+        # per word: stuck-at-0 mask, stuck-at-1 mask and spare hit
+        words = {}
         for (prow, col, pbit), stuck in self.faults.items():
-            if prow not in inverse or pbit not in logical_of or col >= mem.cols:
+            if pbit not in logical_of or col >= mem.cols:
                 continue
-            row, hit = inverse[prow]
-            cells.setdefault((row, col), []).append((logical_of[pbit], stuck, hit))
+            if prow >= mem.rows:
+                if prow not in inverse:
+                    continue
+                row, hit = inverse[prow]
+            else:
+                row, hit = prow, 0
+                if repair.row_map(row, mem.rows)[1]:
+                    continue
+            masks = words.setdefault((row, col), [0, 0, hit])
+            masks[stuck] |= 1 << logical_of[pbit]
+        orders = {
+            False: sorted(words, key=lambda rc: rc[1] * step_rows + rc[0]),
+            True: sorted(words, key=lambda rc: rc[0] * step_cols + rc[1]),
+        }
         records = []
         for ins in elements:
-            if ins.col_fast:
-                key = lambda rc: rc[0] * step_cols + rc[1]
-            else:
-                key = lambda rc: rc[1] * step_rows + rc[0]
-            for row, col in sorted(cells, key=key, reverse=ins.down):
-                for read, inverted in ins.ops:
-                    if not read:
-                        continue
-                    data = op_data(background, mem.width, ins.background, row, col, inverted)
-                    bits = 0
-                    hit = 0
-                    for bit, stuck, cell_hit in cells[(row, col)]:
-                        hit = cell_hit
-                        if (data >> bit & 1) != stuck:
-                            bits |= 1 << bit
+            order = orders[ins.col_fast]
+            reads = [inverted for read, inverted in ins.ops if read]
+            if not reads:
+                continue
+            # a solid background reads the same data at every address
+            solid = [op_data(background, mem.width, SOLID, 0, 0, inverted) for inverted in reads]
+            for row, col in (reversed(order) if ins.down else order):
+                stuck0, stuck1, hit = words[(row, col)]
+                for number, inverted in enumerate(reads):
+                    if ins.background == SOLID:
+                        data = solid[number]
+                    else:
+                        data = op_data(background, mem.width, ins.background, row, col, inverted)
+                    bits = (data & stuck0) | (~data & stuck1)
                     if bits:
                         records.append(FailRecord(row, bits, hit))
         return records
@@ -369,21 +382,26 @@ class FaultyMemory:
 
 # BIRA, the one-fail-at-a-time reference
 
+ORDERS = ["RRCC", "RCRC", "RCCR", "CRRC", "CRCR", "CCRR"]
+
+
 class BiraReference:
-    def __init__(self, mem, repair, row_repair=True, table_size=4):
+    """The specified algorithm: a decision round on the state left by the previous record, then the record."""
+
+    def __init__(self, mem, repair, row_repair=True):
         self.mem = mem
         self.old = repair
         self.row_repair = row_repair
-        self.table_size = table_size
         self.old_skips = repair.skips()
         self.new_skips = []
         # spare row s: row it holds at step start (None when free), new row, bad flag
-        self.old_rows = [repair.r0 if repair.r0v else None, repair.r1 if repair.r1v else None]
-        if not row_repair:
+        if row_repair:
+            self.old_rows = [repair.r0 if repair.r0v else None, repair.r1 if repair.r1v else None]
+        else:
             self.old_rows = [None, None]
         self.new_rows = [None, None]
         self.bad = [False, False]
-        self.table = []  # [row, set of physical columns], insertion order
+        self.table = []  # [row, set of physical columns], table order
         self.unrepairable = False
         self.records = 0
         self.final_order = None
@@ -391,104 +409,110 @@ class BiraReference:
     def free_cols(self):
         return 2 - len(self.old_skips) - len(self.new_skips)
 
-    def free_spare_rows(self):
+    def free_rows(self):
+        """Free good spare rows, lowest first."""
         if not self.row_repair:
             return []
-        return [s for s in (0, 1) if self.old_rows[s] is None and self.new_rows[s] is None and not self.bad[s]]
+        return [s for s in (0, 1) if self.old_rows[s] is None and not self.bad[s] and self.new_rows[s] is None]
 
-    def has_new_row(self, row):
-        return row in self.new_rows
+    def decide(self):
+        """One decision round; nothing changes until the decision is applied."""
+        free_cols = self.free_cols()
+        free_rows = self.free_rows()
 
-    def give_row(self, row):
-        free = self.free_spare_rows()
-        if not free:
-            return False
-        self.new_rows[free[0]] = row
-        self.table = [entry for entry in self.table if entry[0] != row]
-        return True
+        over = [row for row, columns in self.table if len(columns) > free_cols]
+        if over:
+            if len(over) > len(free_rows):
+                return ("unrepairable",)
+            return ("rows", list(zip(over, free_rows)))
 
-    def give_col(self, col):
-        if self.free_cols() <= 0:
-            return False
-        self.new_skips.append(col)
-        for entry in self.table:
-            entry[1].discard(col)
-        self.table = [entry for entry in self.table if entry[1]]
-        return True
+        counts = {}
+        for _, columns in self.table:
+            for col in columns:
+                counts[col] = counts.get(col, 0) + 1
+        hot = sorted(col for col, count in counts.items() if count > len(free_rows))
+        if hot:
+            if free_cols == 0:
+                return ("unrepairable",)
+            return ("column", hot[0])
+
+        if len(self.table) >= 4 and free_cols > 0:
+            shared = sorted(col for col, count in counts.items() if count >= 2)
+            if shared:
+                return ("column", shared[0])
+
+        if len(self.table) >= 5:
+            return ("unrepairable",)
+        return None
+
+    def apply(self, decision):
+        if decision is None:
+            return
+        if decision[0] == "unrepairable":
+            self.unrepairable = True
+            return
+        if decision[0] == "rows":
+            for row, spare in decision[1]:
+                self.new_rows[spare] = row
+            given = {row for row, _ in decision[1]}
+            self.table = [entry for entry in self.table if entry[0] not in given]
+        else:
+            col = decision[1]
+            self.new_skips.append(col)
+            for entry in self.table:
+                entry[1].discard(col)
+            self.table = [entry for entry in self.table if entry[1]]
 
     def fail(self, row, bits, hit):
         if self.unrepairable:
             return
         self.records += 1
-        columns = set()
-        for bit in range(self.mem.width):
-            if bits >> bit & 1:
-                columns.add(self.old.phys_col(bit))
-        columns -= set(self.new_skips)
+        decision = self.decide()
 
-        if hit in (1, 2) and self.row_repair:
+        if self.row_repair and hit in (1, 2):
             self.bad[hit - 1] = True
 
-        if self.has_new_row(row) or not columns:
-            return
-
-        for entry in self.table:
-            if entry[0] == row:
+        columns = {self.old.phys_col(bit) for bit in range(self.mem.width) if bits >> bit & 1}
+        columns -= set(self.new_skips)
+        if row not in self.new_rows and columns:
+            entry = next((entry for entry in self.table if entry[0] == row), None)
+            if entry is not None:
                 entry[1].update(columns)
-                break
-        else:
-            # a fifth row may stay only while the must-repair rules run
-            self.table.append([row, set(columns)])
+            elif len(self.table) < 5:
+                self.table.append([row, columns])
+            elif not (decision is not None and decision[0] == "column" and columns == {decision[1]}):
+                self.unrepairable = True
+                return
 
-        self.must_repair()
-        if len(self.table) > self.table_size:
-            self.unrepairable = True
+        self.apply(decision)
 
-    def must_repair(self):
+    def drain(self):
+        """Rounds with no record after step end, each applied, until one decides nothing."""
         while not self.unrepairable:
-            row_rule = [entry for entry in self.table if len(entry[1]) > self.free_cols()]
-            if row_rule:
-                if not self.give_row(row_rule[0][0]):
-                    self.unrepairable = True
-                continue
-            rows_free = len(self.free_spare_rows())
-            votes = {}
-            for entry in self.table:
-                for col in entry[1]:
-                    votes[col] = votes.get(col, 0) + 1
-            col_rule = sorted(col for col, count in votes.items() if count > rows_free)
-            if col_rule:
-                if not self.give_col(col_rule[0]):
-                    self.unrepairable = True
-                continue
-            return
+            decision = self.decide()
+            if decision is None:
+                return
+            self.apply(decision)
 
     def final_allocation(self):
-        if self.unrepairable:
-            return
-        if not self.table:
-            return
-        orders = ["RRCC", "RCRC", "RCCR", "CRRC", "CRCR", "CCRR"] if self.row_repair else ["CC"]
+        orders = ORDERS if self.row_repair else ["CC"]
         for order in orders:
-            rows_left = len(self.free_spare_rows())
+            rows_left = len(self.free_rows())
             cols_left = self.free_cols()
             letters = []
             for letter in order:
                 if letter == "R" and rows_left > 0:
-                    letters.append("R")
+                    letters.append(letter)
                     rows_left -= 1
                 elif letter == "C" and cols_left > 0:
-                    letters.append("C")
+                    letters.append(letter)
                     cols_left -= 1
             rows_taken, cols_taken = [], []
             for letter in letters:
                 target = None
                 for row, columns in self.table:
-                    if row in rows_taken:
-                        continue
-                    left = columns - set(cols_taken)
-                    if left:
-                        target = (row, left)
+                    if row not in rows_taken and columns - set(cols_taken):
+                        target = (row, columns - set(cols_taken))
                         break
                 if target is None:
                     break
@@ -496,14 +520,11 @@ class BiraReference:
                     rows_taken.append(target[0])
                 else:
                     cols_taken.append(min(target[1]))
-            covered = all(row in rows_taken or not (columns - set(cols_taken)) for row, columns in self.table)
-            if covered:
+            if all(row in rows_taken or not columns - set(cols_taken) for row, columns in self.table):
                 self.final_order = order
-                for row in rows_taken:
-                    self.give_row(row)
+                self.apply(("rows", list(zip(rows_taken, self.free_rows()))) if rows_taken else None)
                 for col in cols_taken:
-                    self.give_col(col)
-                self.table = []
+                    self.apply(("column", col))
                 return
         self.unrepairable = True
 
@@ -511,27 +532,27 @@ class BiraReference:
         """Status and new repair at step end."""
         if self.records == 0:
             return CLEAN, self.old
-        self.final_allocation()
+        self.drain()
+        if not self.unrepairable:
+            self.final_allocation()
         if self.unrepairable:
             return UNREPAIRABLE, self.old
-        new = Repair()
+        new = Repair.decode(self.old.encode())
         skips = sorted(self.old_skips + self.new_skips)
+        new.c0v, new.c0, new.c1v, new.c1 = 0, 0, 0, 0
         if skips:
             new.c0v, new.c0 = 1, skips[0]
         if len(skips) > 1:
             new.c1v, new.c1 = 1, skips[1]
+        # without row repair the row entries are ignored and left as they were
         if self.row_repair:
             entries = []
             for spare in (0, 1):
+                old_row = self.old_rows[spare]
                 if self.new_rows[spare] is not None:
                     entries.append((1, self.new_rows[spare]))
-                elif self.old_rows[spare] is not None:
-                    row = self.old_rows[spare]
-                    # a bad spare loses its entry once its row has the other spare
-                    if self.bad[spare] and self.new_rows[1 - spare] == row:
-                        entries.append((0, 0))
-                    else:
-                        entries.append((1, row))
+                elif old_row is not None and not (self.bad[spare] and self.new_rows[1 - spare] == old_row):
+                    entries.append((1, old_row))
                 else:
                     entries.append((0, 0))
             (new.r0v, new.r0), (new.r1v, new.r1) = entries
@@ -546,52 +567,12 @@ def bira_reference(mem, repair, records, row_repair=True):
     return engine.finish()
 
 
-# exhaustive allocator, the independent reference for fresh memories
-
-def exhaustive_repairable(cells, spare_rows=2, spare_cols=2):
-    """Is there a choice of at most spare_rows rows and spare_cols columns covering cells?"""
-    cols = sorted({col for _, col in cells})
-    for count in range(min(spare_cols, len(cols)) + 1):
-        for chosen in itertools.combinations(cols, count):
-            left = {row for row, col in cells if col not in chosen}
-            if len(left) <= spare_rows:
-                return True
-    return False
-
-
-def repair_covers(mem, repair, cells):
-    """Does a repair cover every failing (row, physical column) cell of a fresh memory?"""
-    rows = {row for valid, row in (repair.spare_row(0), repair.spare_row(1)) if valid}
-    cols = set(repair.skips())
-    return all(row in rows or col in cols for row, col in cells)
-
-
-def random_defects(rng, mem, defects=None):
-    """Stuck-at map built from typical defects: cells, word-line and bit-line segments, pairs."""
-    faults = {}
-    count = defects if defects is not None else rng.randint(1, 4)
-    for _ in range(count):
-        kind = rng.random()
-        row = rng.randrange(mem.rows)
-        col = rng.randrange(mem.cols)
-        bit = rng.randrange(mem.width)
-        value = rng.getrandbits(1)
-        if kind < 0.5:
-            cells = [(row, col, bit)]
-        elif kind < 0.65:
-            bits = rng.sample(range(mem.width), min(mem.width, rng.randint(2, 8)))
-            cells = [(row, rng.randrange(mem.cols), b) for b in bits]
-        elif kind < 0.8:
-            length = rng.randint(3, mem.rows)
-            first = rng.randrange(mem.rows - length + 1)
-            cells = [(r, col, bit) for r in range(first, first + length)]
-        elif kind < 0.9:
-            cells = [(row, col, bit), ((row + 1) % mem.rows, col, bit)]
-        else:
-            cells = [(row, col, bit), (row, col, (bit + 1) % mem.width)]
-        for cell in cells:
-            faults[cell] = value
-    return faults
+def bira_step(mems, group, step, repair, records, row_repair=True):
+    """A group's engine in one step; a group with no memory in the step returns UNTESTED."""
+    mem = next((m for m in mems if m.group == group and m.step == step), None)
+    if mem is None:
+        return UNTESTED, repair
+    return bira_reference(mem, repair, records, row_repair)
 
 
 # fuse records

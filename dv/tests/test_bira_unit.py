@@ -1,320 +1,238 @@
-"""fr_bira alone against the one-fail-at-a-time reference."""
+"""fr_bira alone: random repair maps and directed cases against the model and the exhaustive allocator."""
+import fcntl
+import hashlib
 import os
-import random
 import sys
+import time
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import RisingEdge, Timer, with_timeout
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import fr_bira_cases as cases  # noqa: E402
+import fr_bira_maps as bm  # noqa: E402
 import fr_mem_model as mm  # noqa: E402
 import fr_runner  # noqa: E402
 
-GROUP = int(os.environ.get("FR_BIRA_GROUP", "0"))
-ROW_REPAIR = os.environ.get("FR_BIRA_ROW_REPAIR", "1") == "1"
+TB_SOURCES = ["dv/tb/fr_bira_tb_player.sv", "dv/tb/fr_bira_tb.sv"]
+TOPLEVEL = "fr_bira_tb"
+AGREEMENT_TARGET = 0.99
+DONE_LIMIT = 64
+RECORD_DEPTH = 1 << 20
+SEED = int(os.environ.get("FR_BIRA_SEED", "11"))
 MEMS = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)
-GROUP_MEMS = [mem for mem in MEMS if mem.group == GROUP]
 
 
-class Bench:
-    def __init__(self, dut):
-        self.dut = dut
-        self.steps = 0
-
-    async def start(self):
-        dut = self.dut
-        dut.rst_n.value = 1
-        dut.mb_step.value = 0
-        dut.mb_step_start.value = 0
-        dut.mb_step_end.value = 0
-        dut.cur_repair.value = 0
-        dut.gf_valid.value = 0
-        dut.gf_row.value = 0
-        dut.gf_bits.value = 0
-        dut.gf_hit.value = 0
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 1876, unit="ps").start())
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
-        await ClockCycles(dut.clk, 3)
-
-    async def step(self, mem, repair, records, gaps=None, tail=4):
-        """One step of mem: load repair, feed the fail records, end, wait for the result."""
-        dut = self.dut
-        gaps = gaps or [0] * len(records)
-        await RisingEdge(dut.clk)
-        dut.mb_step.value = mem.step
-        dut.cur_repair.value = repair.encode()
-        dut.mb_step_start.value = 1
-        await RisingEdge(dut.clk)
-        dut.mb_step_start.value = 0
-        await ClockCycles(dut.clk, 2)
-        for record, gap in zip(records, gaps):
-            dut.gf_valid.value = 1
-            dut.gf_row.value = record.row
-            dut.gf_bits.value = record.bits
-            dut.gf_hit.value = record.hit
-            await RisingEdge(dut.clk)
-            dut.gf_valid.value = 0
-            if gap:
-                await ClockCycles(dut.clk, gap)
-        dut.gf_valid.value = 0
-        await ClockCycles(dut.clk, tail)
-        dut.mb_step_end.value = 1
-        await RisingEdge(dut.clk)
-        dut.mb_step_end.value = 0
-        for _ in range(400):
-            await RisingEdge(dut.clk)
-            if dut.br_done.value == 1:
-                break
-        else:
-            raise AssertionError("br_done never came")
-        status = int(dut.br_status.value)
-        new = mm.Repair.decode(int(dut.br_repair.value))
-        changed = int(dut.br_changed.value)
-        self.steps += 1
-        return status, new, changed
-
-
-def check(label, mem, repair, records, seen):
-    status, new, changed = seen
-    expected_status, expected_repair = mm.bira_reference(mem, repair, records, ROW_REPAIR)
-    problems = []
-    if status != expected_status:
-        problems.append(f"status {mm.STATUS_NAMES[status]}, expected {mm.STATUS_NAMES[expected_status]}")
-    if expected_status != mm.UNREPAIRABLE and new.encode() != expected_repair.encode():
-        problems.append(f"repair {new}, expected {expected_repair}")
-    if changed != int(expected_status == mm.REPAIRED):
-        problems.append(f"changed {changed}")
-    if problems:
-        lines = [f"{label}: memory {mem.index}, start repair {repair}"]
-        lines += [f"  fail row {r.row} bits {r.bits:#x} hit {r.hit}" for r in records[:24]]
-        lines += ["  " + p for p in problems]
-        return "\n".join(lines)
-    return None
-
-
-def random_repair(rng, mem):
-    repair = mm.Repair()
-    if rng.random() < 0.5:
-        return repair
-    skips = sorted(rng.sample(range(mem.width + 2), rng.randint(0, 2)))
-    if skips:
-        repair.c0v, repair.c0 = 1, skips[0]
-    if len(skips) > 1:
-        repair.c1v, repair.c1 = 1, skips[1]
-    if ROW_REPAIR:
-        rows = rng.sample(range(mem.rows), 2)
-        if rng.random() < 0.6:
-            repair.r0v, repair.r0 = 1, rows[0]
-        if rng.random() < 0.4:
-            repair.r1v, repair.r1 = 1, rows[1]
-    return repair
-
-
-def random_records(rng, mem, repair, count):
-    rows = rng.sample(range(mem.rows), min(mem.rows, 6))
-    spare_rows = [r for v, r in (repair.spare_row(0), repair.spare_row(1)) if v]
-    bits = rng.sample(range(mem.width), min(mem.width, 5))
-    records = []
-    for _ in range(count):
-        row = rng.choice(rows + spare_rows)
-        value = 0
-        for _ in range(rng.choice([1, 1, 1, 2, 3])):
-            value |= 1 << rng.choice(bits)
-        _, hit = repair.row_map(row, mem.rows)
-        records.append(mm.FailRecord(row, value, hit))
-    return records
-
-
-def report(failures):
-    if failures:
-        print(f"{len(failures)} mismatches, first ones:")
-        for text in failures[:5]:
-            print(text)
-    assert not failures, f"{len(failures)} steps differ from the reference"
-
+# cocotb side: clock, reset and the wait for the testbench to finish
 
 @cocotb.test()
-async def test_random_sequences(dut):
-    bench = Bench(dut)
-    await bench.start()
-    rng = random.Random(100 + GROUP)
-    failures = []
-    for trial in range(150):
-        mem = rng.choice(GROUP_MEMS)
-        repair = random_repair(rng, mem)
-        records = random_records(rng, mem, repair, rng.randint(1, 14))
-        gaps = [rng.choice([0, 0, 0, 1, 3]) for _ in records]
-        seen = await bench.step(mem, repair, records, gaps)
-        problem = check(f"trial {trial}", mem, repair, records, seen)
-        if problem:
-            failures.append(problem)
-    report(failures)
+async def play_maps(dut):
+    dut.go.value = 0
+    await Timer(20, unit="ns")
+    dut.go.value = 1
+    limit = int(os.environ.get("FR_BIRA_CYCLES", "10000000"))
+    await with_timeout(RisingEdge(dut.finished), limit * 1876, "ps")
 
 
-@cocotb.test()
-async def test_back_to_back_one_row(dut):
-    bench = Bench(dut)
-    await bench.start()
-    failures = []
-    for mem in GROUP_MEMS:
-        row = mem.rows - 1
-        cases = [
-            # one row collecting columns, fails every cycle
-            [mm.FailRecord(row, 1 << b, 0) for b in (0, 3, 5, 3, 7, 0, 9)],
-            # the same fail repeated, then a second row
-            [mm.FailRecord(row, 0x6, 0)] * 8 + [mm.FailRecord(0, 0x1, 0)] * 4,
-            # a row retired by the row rule while more of its fails and new rows arrive
-            [mm.FailRecord(row, 0x7, 0), mm.FailRecord(row, 0x8, 0), mm.FailRecord(1, 0x10, 0),
-             mm.FailRecord(2, 0x20, 0), mm.FailRecord(3, 0x40, 0), mm.FailRecord(4, 0x40, 0),
-             mm.FailRecord(row, 0x1, 0)],
-            # a column retired by the column rule, then more rows on it
-            [mm.FailRecord(r, 0x2, 0) for r in range(6)] + [mm.FailRecord(6, 0x4, 0), mm.FailRecord(7, 0x2, 0)],
-            # both kinds back to back
-            [mm.FailRecord(5, 0xF, 0), mm.FailRecord(6, 0x1, 0), mm.FailRecord(7, 0x1, 0), mm.FailRecord(8, 0x1, 0),
-             mm.FailRecord(9, 0x10, 0), mm.FailRecord(5, 0x10, 0), mm.FailRecord(10, 0x20, 0)],
-        ]
-        for number, records in enumerate(cases):
-            records = [mm.FailRecord(r.row % mem.rows, r.bits & ((1 << mem.width) - 1), r.hit) for r in records]
-            seen = await bench.step(mem, mm.Repair(), records)
-            problem = check(f"case {number}", mem, mm.Repair(), records, seen)
-            if problem:
-                failures.append(problem)
-    report(failures)
+# pytest side: build, run once per group and build, check
+
+class AgreementBelowTarget(AssertionError):
+    """The agreement figure misses the requirement; every other check still fails hard."""
 
 
-@cocotb.test()
-async def test_spare_hit(dut):
-    if not ROW_REPAIR:
-        return
-    bench = Bench(dut)
-    await bench.start()
-    failures = []
-    for mem in GROUP_MEMS:
-        held = mm.Repair(r0v=1, r0=3)
-        both = mm.Repair(r0v=1, r0=3, r1v=1, r1=7, c0v=1, c0=2)
-        cases = [
-            (held, [mm.FailRecord(3, 0x1, 1)]),
-            (held, [mm.FailRecord(3, 0x1, 1), mm.FailRecord(3, 0x3, 1), mm.FailRecord(3, 0x7, 1)]),
-            (held, [mm.FailRecord(5, 0x1, 0), mm.FailRecord(6, 0x1, 0), mm.FailRecord(3, 0x1, 1)]),
-            (both, [mm.FailRecord(7, 0x1, 2)]),
-            (both, [mm.FailRecord(7, 0x3, 2), mm.FailRecord(3, 0x1, 1)]),
-            (both, [mm.FailRecord(7, 0x7, 2)]),
-            (both, [mm.FailRecord(9, 0x1 << 4, 0)]),
-        ]
-        for number, (repair, records) in enumerate(cases):
-            seen = await bench.step(mem, repair, records)
-            problem = check(f"hit case {number}", mem, repair, records, seen)
-            if problem:
-                failures.append(problem)
-    report(failures)
+def build_dir(build):
+    return fr_runner.BUILD / f"bira_unit_{build}"
 
 
-@cocotb.test()
-async def test_overflow(dut):
-    bench = Bench(dut)
-    await bench.start()
-    failures = []
-    for mem in GROUP_MEMS:
-        cases = [
-            [mm.FailRecord(r, 1 << r, 0) for r in range(5)],
-            [mm.FailRecord(r, 1 << r, 0) for r in range(4)],
-            [mm.FailRecord(r, 1 << (r % 3), 0) for r in range(7)],
-            [mm.FailRecord(0, 0x7, 0), mm.FailRecord(1, 0x7, 0), mm.FailRecord(2, 0x7, 0)],
-        ]
-        for number, records in enumerate(cases):
-            seen = await bench.step(mem, mm.Repair(), records)
-            problem = check(f"overflow case {number}", mem, mm.Repair(), records, seen)
-            if problem:
-                failures.append(problem)
-    report(failures)
+def map_set(name, group, row_repair):
+    if name == "maps":
+        return bm.generate_maps(group, row_repair)
+    return cases.directed_maps(group, row_repair)
 
 
-@cocotb.test()
-async def test_agreement_2000(dut):
-    """2,000 random defect maps of the group's smallest memory, March C- fail logs."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = random.Random(2000 + GROUP)
-    mem = min(GROUP_MEMS, key=lambda m: m.words)
-    program = mm.march_c_minus()
-    agree = 0
-    misses = []
-    optimistic = []
-    failures = []
-    for trial in range(2000):
-        faults = mm.random_defects(rng, mem)
-        records = mm.FaultyMemory(mem, faults).fast_fail_log(program, 0, mem.rows, mem.cols, mm.Repair())
-        seen = await bench.step(mem, mm.Repair(), records, tail=3)
-        problem = check(f"map {trial}", mem, mm.Repair(), records, seen)
-        if problem:
-            failures.append(problem)
-        cells = {(r.row, b) for r in records for b in range(mem.width) if r.bits >> b & 1}
-        possible = mm.exhaustive_repairable(cells, 2 if ROW_REPAIR else 0, 2)
-        repairable = seen[0] != mm.UNREPAIRABLE
-        if repairable and (not possible or not mm.repair_covers(mem, seen[1], cells)):
-            optimistic.append((trial, sorted(cells)))
-        if repairable == possible:
-            agree += 1
-        else:
-            misses.append((trial, sorted(cells)))
-    print(f"fr_bira agrees with the exhaustive allocator on {agree} of 2000 maps (memory {mem.index})")
-    for trial, cells in misses:
-        print(f"  miss {trial}: {cells}")
-    assert not optimistic, f"optimistic on {optimistic[:3]}"
-    report(failures)
-    assert agree >= 1980, f"agreement {agree / 20:.2f} percent"
+def simulate(group, build, maps, name):
+    """The RTL's results for one group's maps.
+
+    One simulation plays a map set on the engines of all four groups at once, so the first test of a
+    build to get here runs it for every group and the others read their saved results.
+    """
+    directory = build_dir(build)
+    directory.mkdir(parents=True, exist_ok=True)
+    row_repair = build != "norow"
+    with open(directory / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        executable = build_simulator(build)
+        stamp = (directory / "build.stamp").read_text()
+
+        def digest(group_maps):
+            map_text, record_text, _ = bm.stimulus(group_maps)
+            return hashlib.sha256((map_text + record_text + stamp).encode()).hexdigest()
+
+        digest_file = directory / f"{name}_g{group}_digest.txt"
+        result_file = directory / f"{name}_g{group}_results.txt"
+        if not (digest_file.exists() and digest_file.read_text() == digest(maps) and result_file.exists()):
+            plusargs = []
+            digests = {}
+            for other in range(4):
+                group_maps = maps if other == group else map_set(name, other, row_repair)
+                map_text, record_text, total = bm.stimulus(group_maps)
+                assert total <= RECORD_DEPTH, f"{total} records do not fit the testbench memory"
+                files = {kind: directory / f"{name}_g{other}_{kind}" for kind in ("maps.hex", "records.hex",
+                                                                                  "results.txt", "digest.txt")}
+                files["maps.hex"].write_text(map_text)
+                files["records.hex"].write_text(record_text)
+                files["digest.txt"].unlink(missing_ok=True)
+                files["results.txt"].unlink(missing_ok=True)
+                digests[files["digest.txt"]] = digest(group_maps)
+                plusargs += [f"+count{other}={len(group_maps)}", f"+maps{other}={files['maps.hex']}",
+                             f"+records{other}={files['records.hex']}", f"+results{other}={files['results.txt']}"]
+            run(executable.parent, name, plusargs)
+            for path, text in digests.items():
+                path.write_text(text)
+
+    results = bm.read_results(result_file)
+    assert results.get("stray") == 0, f"br_done came {results.get('stray')} times outside a step's wait"
+    # the testbench names a map by its position in the file
+    seen = {maps[index].number: result for index, result in results.items()
+            if index != "stray" and index < len(maps)}
+    missing = [m.number for m in maps if m.number not in seen]
+    assert not missing, f"no result for maps {missing[:10]} (testbench stopped early)"
+    late = [(number, result.cycles - 1) for number, result in seen.items() if result.cycles - 1 > DONE_LIMIT]
+    assert not late, f"br_done later than {DONE_LIMIT} cycles after the step end: {late[:10]}"
+    return seen
 
 
-def run_module(build_dir, toplevel, module, seed=1, testcase=None, extra_env=None):
-    """Run cocotb tests and fail when any fails; a fresh runner needs the language named."""
+def build_simulator(build):
+    """The testbench makes its own clocks, so it builds with timing; an unchanged build is kept.
+
+    cocotb only touches go and finished, which the testbench marks public. Every other signal stays
+    private: with all of them public, Verilator re-evaluates the engines' logic at every time step,
+    which made the run about fifteen times slower.
+    """
+    from cocotb_tools.runner import get_runner
+
+    directory = build_dir(build)
+    files, includes, defines = fr_runner.read_filelist(fr_runner.BUILDS[build])
+    files += fr_runner.read_filelist("rtl/fr_chk.f")[0] + [fr_runner.ROOT / p for p in TB_SOURCES]
+    mem_list = f"512'h{mm.mem_list_param(mm.DEFAULT_MEM_LIST):0128x}"
+    parameters = {"NUM_MEMS": 8, "MEM_LIST": mem_list}
+    args = fr_runner.verilator_args() + ["--timing", "--no-public-flat-rw"]
+    stamp = directory / "build.stamp"
+    digest = fr_runner.build_digest(TOPLEVEL, files, includes, defines, parameters, args)
+    if not (stamp.exists() and stamp.read_text() == digest and (directory / TOPLEVEL).exists()):
+        stamp.unlink(missing_ok=True)
+        get_runner("verilator").build(sources=files, includes=includes, defines=defines, hdl_toplevel=TOPLEVEL,
+                                      parameters=parameters, build_args=args, build_dir=directory, always=False)
+        stamp.write_text(digest)
+    return directory / TOPLEVEL
+
+
+def run(directory, name, plusargs):
     from cocotb_tools.runner import get_results, get_runner
 
-    name = "_".join(testcase) if isinstance(testcase, list) else (testcase or "all")
+    label = f"test_bira_unit_{name}"
     results = get_runner("verilator").test(
-        test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog", build_dir=build_dir,
-        test_dir=build_dir, seed=seed, testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=extra_env or {},
-        results_xml=str(Path(build_dir) / f"results_{module}_{name}.xml"))
+        test_module="test_bira_unit", hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
+        build_dir=directory, test_dir=directory, seed=SEED, testcase="play_maps",
+        plusargs=fr_runner.plusargs(directory, label, SEED) + plusargs,
+        results_xml=str(directory / f"results_{label}.xml"))
     total, failed = get_results(results)
-    assert total > 0, f"{module}: no cocotb test ran"
-    assert failed == 0, f"{module}: {failed} of {total} cocotb tests failed"
+    assert total == 1 and failed == 0, "the testbench run failed (time-out or assertion)"
 
 
-UNIT_TESTS = ["test_random_sequences", "test_back_to_back_one_row", "test_spare_hit", "test_overflow"]
+def compare(maps, seen, row_repair):
+    """RTL against the model on every map; returns the lines of every difference."""
+    differences = []
+    for repair_map in maps:
+        expected_status, expected_repair = mm.bira_step(MEMS, repair_map.mem.group, repair_map.engine_step,
+                                                        repair_map.old, repair_map.records, row_repair)
+        got = seen[repair_map.number]
+        problems = []
+        if got.status != expected_status:
+            name = mm.STATUS_NAMES.get(got.status, f"no result ({got.status:#x})")
+            problems.append(f"status {name}, model {mm.STATUS_NAMES[expected_status]}")
+        if got.repair.encode() != expected_repair.encode():
+            problems.append(f"repair {got.repair}, model {expected_repair}")
+        if got.changed != int(expected_status == mm.REPAIRED):
+            problems.append(f"changed {got.changed}, model {int(expected_status == mm.REPAIRED)}")
+        if problems:
+            differences.append(bm.describe(repair_map) + "\n  " + "\n  ".join(problems))
+    return differences
 
 
-def build_and_run(group, build="default", testcase=None):
-    os.environ["FR_BIRA_GROUP"] = str(group)
-    os.environ["FR_BIRA_ROW_REPAIR"] = "0" if build == "norow" else "1"
-    mem_list = f"512'h{mm.mem_list_param(mm.DEFAULT_MEM_LIST):0128x}"
-    parameters = {"GROUP": group, "NUM_MEMS": 8, "MEM_LIST": mem_list}
-    build_dir = fr_runner.build(f"vmem/bira_g{group}_{build}", "fr_bira", build=build, parameters=parameters,
-                                tb_models=False)
-    run_module(build_dir, "fr_bira", "test_bira_unit", seed=3 + group, testcase=testcase,
-                  extra_env={"FR_BIRA_GROUP": str(group), "FR_BIRA_ROW_REPAIR": os.environ["FR_BIRA_ROW_REPAIR"]})
+# builds alternate, so two workers start on different simulators
+GROUP_BUILDS = [pytest.param(group, build, id=f"g{group}-{build}") for group in range(4)
+                for build in ("default", "norow")]
+
+# groups and builds whose figure is below the requirement, with the figure
+KNOWN_SHORT = {}
 
 
-def test_bira_group0():
-    build_and_run(0, testcase=UNIT_TESTS)
+def agreement_mark(group, build):
+    key = (group, build)
+    if key in KNOWN_SHORT:
+        return pytest.mark.xfail(strict=True, raises=AgreementBelowTarget, reason=KNOWN_SHORT[key])
+    return []
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: 97.25 percent agreement with the exhaustive allocator, "
-                   "99 required; the four-entry table overflows")
-def test_bira_agreement_group0():
-    build_and_run(0, testcase=["test_agreement_2000"])
+@pytest.mark.parametrize("group,build", [
+    pytest.param(p.values[0], p.values[1], id=p.id, marks=agreement_mark(*p.values)) for p in GROUP_BUILDS])
+def test_bira_maps(group, build):
+    """2,000 frozen random maps: RTL equals the model on every map, is never optimistic and agrees with the
+    exhaustive allocator on at least 99 percent."""
+    row_repair = build != "norow"
+    start = time.time()
+    maps = bm.generate_maps(group, row_repair)
+    seen = simulate(group, build, maps, "maps")
+    differences = compare(maps, seen, row_repair)
+    results = {n: (s.status, s.repair) for n, s in seen.items()}
+    agree, optimistic, misses = bm.score(maps, results, row_repair)
+    bm.print_score(f"fr_bira group {group}, {build} build", maps, agree, optimistic, misses)
+    print(f"latest br_done: {max(s.cycles for s in seen.values()) - 1} cycles after the step end; "
+          f"{time.time() - start:.0f} s")
+    for text in differences[:10]:
+        print("difference " + text)
+    assert not differences, f"{len(differences)} maps differ from the model"
+    assert not optimistic, f"{len(optimistic)} optimistic results"
+    if agree < AGREEMENT_TARGET * len(maps):
+        raise AgreementBelowTarget(f"agreement {100.0 * agree / len(maps):.2f} percent, 99 required")
 
 
-def test_bira_group1():
-    build_and_run(1, testcase=UNIT_TESTS)
+class DirectedMiss(AssertionError):
+    """A directed case that the exhaustive allocator repairs and the engine does not."""
 
 
-def test_bira_norow():
-    build_and_run(3, "norow", testcase=UNIT_TESTS)
+# directed cases known to be missed by the specified algorithm, per build
+KNOWN_DIRECTED_MISSES = {}
+
+
+def directed_mark(group, build):
+    if (group, build) in KNOWN_DIRECTED_MISSES:
+        return pytest.mark.xfail(strict=True, raises=DirectedMiss, reason=KNOWN_DIRECTED_MISSES[(group, build)])
+    return []
+
+
+@pytest.mark.parametrize("group,build", [
+    pytest.param(p.values[0], p.values[1], id=p.id, marks=directed_mark(*p.values)) for p in GROUP_BUILDS])
+def test_bira_directed(group, build):
+    """Directed cases: overflow, fails on used spares and in replacement columns, record timing."""
+    row_repair = build != "norow"
+    directed = cases.directed_maps(group, row_repair)
+    wrong = [f"{m.kinds[0]} on memory {m.mem.index}" for m in directed
+             if bm.exhaustive(m.mem, m.old, m.records, row_repair)[0] != m.expect]
+    assert not wrong, f"cases not of their intended class: {wrong}"
+    seen = simulate(group, build, directed, "directed")
+    differences = compare(directed, seen, row_repair)
+    results = {n: (s.status, s.repair) for n, s in seen.items()}
+    agree, optimistic, misses = bm.score(directed, results, row_repair)
+    bm.print_score(f"fr_bira group {group}, {build} build, directed", directed, agree, optimistic, misses)
+    for text in differences:
+        print("difference " + text)
+    assert not differences, f"{len(differences)} directed cases differ from the model"
+    assert not optimistic, f"{len(optimistic)} optimistic results"
+    if misses:
+        raise DirectedMiss(f"{len(misses)} directed cases missed")

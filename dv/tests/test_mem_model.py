@@ -1,4 +1,5 @@
 """Self-checks of the memory test and repair model."""
+import itertools
 import random
 import sys
 from pathlib import Path
@@ -6,7 +7,10 @@ from pathlib import Path
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import fr_bira_cases as cases  # noqa: E402
+import fr_bira_maps as bm  # noqa: E402
 import fr_mem_model as mm  # noqa: E402
 
 
@@ -122,31 +126,168 @@ def test_full_array():
     assert mm.used_slots(array) == passes * count
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: the specified algorithm agrees with the exhaustive "
-                   "allocator on 95.3 percent of these maps, 99 required")
-def test_bira_agreement():
-    """2,000 random defect maps: never optimistic, at least 99 percent agreement."""
-    rng = random.Random(2000)
+def test_bira_example():
+    """The worked example of the specification: overflow gives column 5, then RRCC."""
+    mem = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)[0]
+    cells = [(10, 5), (11, 5), (20, 9), (21, 9), (30, 2)]
+    records = [mm.FailRecord(row, 1 << col, 0) for row, col in cells]
+    engine = mm.BiraReference(mem, mm.Repair())
+    for record in records[:4]:
+        engine.fail(record.row, record.bits, record.hit)
+    assert [row for row, _ in engine.table] == [10, 11, 20, 21] and not engine.new_skips
+    engine.fail(records[4].row, records[4].bits, records[4].hit)
+    assert engine.new_skips == [5] and [row for row, _ in engine.table] == [20, 21, 30]
+    status, repair = engine.finish()
+    assert engine.final_order == "RRCC"
+    assert status == mm.REPAIRED
+    assert repair == mm.Repair(c0v=1, c0=2, c1v=1, c1=5, r0v=1, r0=20, r1v=1, r1=21)
+
+
+def test_bira_rules_one_record_late():
+    """A row over the column limit takes its spare row in the round of the next record."""
+    mem = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)[0]
+    engine = mm.BiraReference(mem, mm.Repair())
+    engine.fail(7, 0b111, 0)
+    assert engine.new_rows == [None, None] and engine.table == [[7, {0, 1, 2}]]
+    engine.fail(9, 0b1, 0)
+    assert engine.new_rows == [7, None] and engine.table == [[9, {0}]]
+    # a later record of row 7 is dropped
+    engine.fail(7, 0b1000, 0)
+    assert engine.table == [[9, {0}]]
+    assert engine.finish() == (mm.REPAIRED, mm.Repair(r0v=1, r0=7, r1v=1, r1=9))
+
+
+def test_bira_spare_hits():
+    mem = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)[7]
+    # spare row 0 fails under row 3 and spare row 1 is free: row 3 moves to spare row 1
+    old = mm.Repair(r0v=1, r0=3)
+    status, repair = mm.bira_reference(mem, old, [mm.FailRecord(3, 0x1, 1)])
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(r0v=0, r0=0, r1v=1, r1=3))
+    # both spare rows used: the fail takes a column and spare row 0 keeps its row
+    old = mm.Repair(r0v=1, r0=3, r1v=1, r1=9)
+    status, repair = mm.bira_reference(mem, old, [mm.FailRecord(3, 0x4, 1)])
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(c0v=1, c0=2, r0v=1, r0=3, r1v=1, r1=9))
+    # three bits on a used spare row with the other one used too
+    status, repair = mm.bira_reference(mem, old, [mm.FailRecord(9, 0x7, 2)])
+    assert (status, repair) == (mm.UNREPAIRABLE, old)
+    # without row repair hits and row entries are ignored
+    status, repair = mm.bira_reference(mem, mm.Repair(c0v=1, c0=7), [mm.FailRecord(3, 0x40, 0)], row_repair=False)
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(c0v=1, c0=6, c1v=1, c1=7))
+
+
+def brute_force(cells, rows_free, cols_free):
+    """Every subset of failing rows and columns within the free spares."""
+    rows = sorted({row for row, _ in cells})
+    cols = sorted({col for _, col in cells})
+    for row_count in range(min(rows_free, len(rows)) + 1):
+        for chosen_rows in itertools.combinations(rows, row_count):
+            for col_count in range(min(cols_free, len(cols)) + 1):
+                for chosen_cols in itertools.combinations(cols, col_count):
+                    if all(row in chosen_rows or col in chosen_cols for row, col in cells):
+                        return True
+    return False
+
+
+def test_exhaustive_allocator():
+    """The pruned search against a plain search over every subset, with old repairs and without rows."""
+    rng = random.Random(17)
     mems = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)
-    mem = mems[0]
-    program = mm.march_c_minus()
-    agree = 0
-    misses = []
-    for trial in range(2000):
-        faults = mm.random_defects(rng, mem)
-        records = mm.FaultyMemory(mem, faults).fast_fail_log(program, 0, mem.rows, mem.cols, mm.Repair())
-        status, repair = mm.bira_reference(mem, mm.Repair(), records)
-        cells = {(r.row, b) for r in records for b in range(mem.width) if r.bits >> b & 1}
-        possible = mm.exhaustive_repairable(cells)
-        repairable = status != mm.UNREPAIRABLE
-        if repairable:
-            assert possible, f"map {trial}: BIRA repaired an unrepairable map {sorted(cells)}"
-            assert mm.repair_covers(mem, repair, cells), f"map {trial}: repair leaves fails"
-        if repairable == possible:
-            agree += 1
-        else:
-            misses.append((trial, sorted(cells)))
-    print(f"BIRA reference agrees with the exhaustive allocator on {agree} of 2000 maps")
-    for trial, cells in misses:
-        print(f"  miss {trial}: {cells}")
-    assert agree >= 1980
+    seen = set()
+    for trial in range(3000):
+        mem = mems[rng.choice([1, 7])]
+        row_repair = trial % 3 != 0
+        old = bm.old_repair(rng, mem, row_repair)
+        records = []
+        for _ in range(rng.randint(0, 7)):
+            row = rng.randrange(mem.rows)
+            bits = 0
+            for _ in range(rng.choice([1, 1, 2, 3])):
+                bits |= 1 << rng.randrange(mem.width)
+            records.append(mm.FailRecord(row, bits, old.row_map(row, mem.rows)[1]))
+        kind, choice = bm.exhaustive(mem, old, records, row_repair)
+        cells = bm.failing_cells(mem, old, records)
+        rows_free, cols_free = bm.free_resources(old, row_repair)
+        assert (kind != "unrepairable") == brute_force(cells, rows_free, cols_free), (trial, old, records)
+        if choice is not None and records:
+            rows, cols = choice
+            assert len(rows) <= rows_free and len(cols) <= cols_free
+            assert all(row in rows or col in cols for row, col in cells)
+        seen.add(kind)
+    assert seen == set(bm.CLASSES)
+    # a used spare row that fails with the other spare row used as well needs a column
+    mem = mems[7]
+    old = mm.Repair(r0v=1, r0=3, r1v=1, r1=9)
+    assert bm.exhaustive(mem, old, [mm.FailRecord(3, 0x1, 1)])[0] == "columns"
+    assert bm.exhaustive(mem, old, [mm.FailRecord(3, 0x7, 1)])[0] == "unrepairable"
+    assert bm.exhaustive(mem, mm.Repair(r0v=1, r0=3), [mm.FailRecord(3, 0x7, 1)])[0] == "rows"
+    assert bm.exhaustive(mem, mm.Repair(), [mm.FailRecord(3, 0x3, 0)], row_repair=False)[0] == "columns"
+    assert bm.exhaustive(mem, mm.Repair(), [mm.FailRecord(3, 0x7, 0)], row_repair=False)[0] == "unrepairable"
+
+
+MAP_DIGESTS = [
+    "0eddff82d675017ce7ebe2fc519dbed1f9d9fd1a7216d53d1a508510ca7d68c5",
+    "3251426731794bc783d14c0ac55a6eb1e293c6b9c63e5d97ff0b57ab3fc6fb81",
+    "163511eb66a0ff348ce532b780b0f5721f9c949476fd386e0f0bd9093982a52c",
+    "87f41405d09d17617f46c1b3a4b62f029b47397f528c1b9a9b7d9c2c249ad221",
+]
+
+
+def test_map_generator_frozen():
+    """Every class holds at least 10 percent of each group's maps, and the maps never change."""
+    for group in range(4):
+        maps = bm.generate_maps(group, True)
+        shares = bm.class_shares(maps, True)
+        print(f"group {group} class shares: {shares}")
+        assert all(count >= 200 for count in shares.values()), (group, shares)
+        assert bm.map_digest(maps) == MAP_DIGESTS[group], f"the maps of group {group} changed"
+
+
+class AgreementBelowTarget(AssertionError):
+    """The agreement figure misses the requirement; every other check still fails hard."""
+
+
+# groups and builds whose model figure is below the requirement
+KNOWN_SHORT = {}
+
+
+def agreement_params():
+    params = []
+    for build in ("default", "norow"):
+        for group in range(4):
+            marks = []
+            if (group, build) in KNOWN_SHORT:
+                marks = pytest.mark.xfail(strict=True, raises=AgreementBelowTarget, reason=KNOWN_SHORT[(group, build)])
+            params.append(pytest.param(group, build, id=f"g{group}-{build}", marks=marks))
+    return params
+
+
+@pytest.mark.parametrize("group,build", agreement_params())
+def test_bira_agreement(group, build):
+    """The model on the frozen maps: never optimistic, at least 99 percent agreement."""
+    row_repair = build != "norow"
+    maps = bm.generate_maps(group, row_repair)
+    results = {m.number: mm.bira_reference(m.mem, m.old, m.records, row_repair) for m in maps}
+    agree, optimistic, misses = bm.score(maps, results, row_repair)
+    bm.print_score(f"BIRA model, group {group}, {build} build", maps, agree, optimistic, misses)
+    assert not optimistic, f"{len(optimistic)} optimistic results"
+    if agree < 0.99 * len(maps):
+        raise AgreementBelowTarget(f"agreement {100.0 * agree / len(maps):.2f} percent, 99 required")
+
+
+@pytest.mark.parametrize("build", ["default", "norow"])
+def test_bira_directed(build):
+    """Directed cases on every memory: of their intended class, never optimistic, none missed."""
+    row_repair = build != "norow"
+    directed = []
+    for group in range(4):
+        directed += cases.directed_maps(group, row_repair)
+    wrong = [f"{m.kinds[0]} on memory {m.mem.index}" for m in directed
+             if bm.exhaustive(m.mem, m.old, m.records, row_repair)[0] != m.expect]
+    assert not wrong, f"cases not of their intended class: {wrong}"
+    mems = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)
+    results = {m.number: mm.bira_step(mems, m.mem.group, m.engine_step, m.old, m.records, row_repair)
+               for m in directed}
+    assert [results[m.number][0] for m in directed if m.step is not None] == [mm.UNTESTED] * 4
+    agree, optimistic, misses = bm.score(directed, results, row_repair)
+    bm.print_score(f"BIRA model, {build} build, directed", directed, agree, optimistic, misses)
+    assert not optimistic and not misses

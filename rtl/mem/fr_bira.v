@@ -1,8 +1,10 @@
 // Built-in repair analysis for the memory under test of one group. Fail
-// records are mapped to physical columns and analyzed online by fr_bira_tab at
-// one per cycle. At step end the pipeline drains, fr_bira_alloc covers what is
-// left in the table, and the new repair is built from the old one, the online
-// allocations and the final ones.
+// records go straight into fr_bira_tab, one per cycle, where the must-repair
+// rules act one record late. At step end the decision rounds run out, the
+// table lists its columns for fr_bira_alloc, which tries the six spare
+// orders, and the new repair is built from the old one and both allocations.
+// The engine works in logical columns and maps new skips to physical ones only
+// at the end, which is the same search because the mapping is increasing.
 module fr_bira (
     clk,
     rst_n,
@@ -48,57 +50,56 @@ module fr_bira (
   output wire [FR_REP_W-1:0] br_repair;
   output wire br_changed;
 
-  localparam COLS = FR_DATA_MAX + FR_SPARE_COLS;
-  localparam SLOTS = 6;
-  localparam WIDTH_W = FR_ML_WIDTH_W;
+  // engine size from the widest and tallest memory of the group
+  function integer group_width;
+    input integer unused;
+    integer m;
+    begin
+      group_width = 1;
+      for (m = 0; m < NUM_MEMS; m = m + 1)
+      if (fr_ml_group(m) == GROUP && fr_ml_width(m) > group_width) group_width = fr_ml_width(m);
+    end
+  endfunction
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_ACTIVE = 3'd1;
-  localparam [2:0] ST_DRAIN = 3'd2;
-  localparam [2:0] ST_ALLOC = 3'd3;
-  localparam [2:0] ST_BUILD = 3'd4;
-  localparam [2:0] ST_RESULT = 3'd5;
+  function integer group_rows;
+    input integer unused;
+    integer m;
+    begin
+      group_rows = 2;
+      for (m = 0; m < NUM_MEMS; m = m + 1)
+      if (fr_ml_group(m) == GROUP && fr_ml_rows(m) > group_rows) group_rows = fr_ml_rows(m);
+    end
+  endfunction
 
-  // memory under test per step
   function [FR_MAX_STEPS-1:0] step_idle_table;
     input integer unused;
     integer s;
     begin
-      for (s = 0; s < FR_MAX_STEPS; s = s + 1) begin
-        step_idle_table[s] = (fr_ml_mem_at(GROUP, s) >= NUM_MEMS);
-      end
+      for (s = 0; s < FR_MAX_STEPS; s = s + 1)
+      step_idle_table[s] = (fr_ml_mem_at(GROUP, s) >= NUM_MEMS);
     end
   endfunction
 
-  function [WIDTH_W*FR_MAX_STEPS-1:0] step_width_table;
-    input integer unused;
-    integer s;
-    integer m;
-    integer w;
-    integer b;
-    begin
-      step_width_table = {WIDTH_W * FR_MAX_STEPS{1'b0}};
-      for (s = 0; s < FR_MAX_STEPS; s = s + 1) begin
-        m = fr_ml_mem_at(GROUP, s);
-        w = (m < NUM_MEMS) ? fr_ml_width(m) : 0;
-        for (b = 0; b < WIDTH_W; b = b + 1) step_width_table[WIDTH_W*s+b] = ((w >> b) & 1) != 0;
-      end
-    end
-  endfunction
-
+  localparam COLS = group_width(0);
+  localparam COL_W = (COLS > 1) ? fr_clog2(COLS) : 1;
+  localparam ROW_W = fr_clog2(group_rows(0));
+  localparam ENTRIES = 5;
   localparam [FR_MAX_STEPS-1:0] STEP_IDLE = step_idle_table(0);
-  localparam [WIDTH_W*FR_MAX_STEPS-1:0] STEP_WIDTH = step_width_table(0);
 
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_ACTIVE = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_EXTRACT = 3'd3;
+  localparam [2:0] ST_ALLOC = 3'd4;
+  localparam [2:0] ST_BUILD = 3'd5;
+  localparam [2:0] ST_RESULT = 3'd6;
 
   reg [2:0] state;
   reg idle;
-  reg [WIDTH_W-1:0] width;
-  reg [FR_REP_W-1:0] old_repair;
-  reg [1:0] spare_bad;
   reg any_record;
+  reg [FR_REP_W-1:0] old_repair;
 
   // old repair fields
-  wire [FR_REP_W-1:0] shift_repair;
   wire old_c0_valid;
   wire old_c1_valid;
   wire [FR_PCOL_W-1:0] old_c0;
@@ -106,7 +107,6 @@ module fr_bira (
   wire [1:0] old_row_valid;
   wire [FR_ROW_W-1:0] old_row0;
   wire [FR_ROW_W-1:0] old_row1;
-  assign shift_repair = mb_step_start ? cur_repair : old_repair;
   assign old_c0_valid = old_repair[FR_REP_C0_VALID];
   assign old_c1_valid = old_repair[FR_REP_C1_VALID];
   assign old_c0 = old_repair[FR_REP_C0_LSB+:FR_PCOL_W];
@@ -116,239 +116,178 @@ module fr_bira (
   assign old_row0 = old_repair[FR_REP_R0_LSB+:FR_ROW_W];
   assign old_row1 = old_repair[FR_REP_R1_LSB+:FR_ROW_W];
 
-  // step start and record window
-  wire [WIDTH_W-1:0] start_width;
-  wire start_idle;
+  // Rows and bits beyond the group's largest memory are never set.
+  wire [ FR_ROW_W-1:0] unused_row;
+  wire [FR_DATA_MAX:0] unused_bits;
+  assign unused_row  = gf_row >> ROW_W;
+  assign unused_bits = {1'b0, gf_bits} >> COLS;
+
+  // record window
   wire accept;
-  assign start_width = STEP_WIDTH[WIDTH_W*mb_step+:WIDTH_W];
-  assign start_idle = STEP_IDLE[mb_step];
-  assign accept = mb_step_start ? ~start_idle : (state == ST_ACTIVE) & ~idle;
+  wire rec_valid;
+  assign accept = mb_step_start ? ~STEP_IDLE[mb_step] : (state == ST_ACTIVE) & ~idle;
+  assign rec_valid = gf_valid & accept;
 
-  // physical column mapping
-  wire shift_c0_valid;
-  wire shift_c1_valid;
-  wire [FR_PCOL_W-1:0] shift_c0;
-  wire [FR_PCOL_W-1:0] shift_c1;
-  wire [WIDTH_W-1:0] map_width;
-  assign shift_c0_valid = shift_repair[FR_REP_C0_VALID];
-  assign shift_c1_valid = shift_repair[FR_REP_C1_VALID];
-  assign shift_c0 = shift_repair[FR_REP_C0_LSB+:FR_PCOL_W];
-  assign shift_c1 = shift_repair[FR_REP_C1_LSB+:FR_PCOL_W];
-  assign map_width = mb_step_start ? start_width : width;
-
-  reg [COLS-1:0] logical_bits;
-  reg [COLS-1:0] first_shift;
-  reg [COLS-1:0] mapped_bits;
-
-  always @(*) begin : c_logical_bits
-    integer i;
-    logical_bits = {COLS{1'b0}};
-    for (i = 0; i < FR_DATA_MAX; i = i + 1) begin
-      logical_bits[i] = gf_bits[i] & (i[WIDTH_W-1:0] < map_width);
-    end
-    for (i = 0; i < COLS; i = i + 1) begin
-      if (!shift_c0_valid || i[FR_PCOL_W-1:0] < shift_c0) first_shift[i] = logical_bits[i];
-      else if (i[FR_PCOL_W-1:0] == shift_c0) first_shift[i] = 1'b0;
-      else if (i > 0) first_shift[i] = logical_bits[i-1];
-      else first_shift[i] = 1'b0;
-    end
-    for (i = 0; i < COLS; i = i + 1) begin
-      if (!shift_c1_valid || i[FR_PCOL_W-1:0] < shift_c1) mapped_bits[i] = first_shift[i];
-      else if (i[FR_PCOL_W-1:0] == shift_c1) mapped_bits[i] = 1'b0;
-      else if (i > 0) mapped_bits[i] = first_shift[i-1];
-      else mapped_bits[i] = 1'b0;
-    end
-  end
-
-  // mapped fail register
-  reg fail_valid;
-  reg [FR_ROW_W-1:0] fail_row;
-  reg [COLS-1:0] fail_bits;
-  reg [1:0] fail_hit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_valid <= 1'b0;
-      fail_hit   <= 2'd0;
-    end else begin
-      fail_valid <= gf_valid & accept;
-      fail_hit   <= gf_hit;
-    end
-  end
-
-  always @(posedge clk) begin
-    fail_row  <= gf_row;
-    fail_bits <= mapped_bits;
-  end
-
-  // spare bad marks, next value for the column threshold
-  reg [1:0] spare_bad_next;
-  always @(*) begin
-    spare_bad_next = spare_bad;
-    if (fail_valid && FR_HAS_ROW_REPAIR != 0) begin
-      if (fail_hit == 2'd1) spare_bad_next[0] = 1'b1;
-      if (fail_hit == 2'd2) spare_bad_next[1] = 1'b1;
-    end
-    if (mb_step_start) spare_bad_next = 2'b00;
-  end
+  // A start that finds the engine busy aborts the old analysis.
+  wire clear;
+  assign clear = (state == ST_RESULT) | (mb_step_start & (state != ST_IDLE));
 
   // online analysis
-  wire [SLOTS-1:0] slot_valid;
-  wire [SLOTS*FR_ROW_W-1:0] slot_row;
-  wire [SLOTS*COLS-1:0] slot_bits;
-  wire [SLOTS*SLOTS-1:0] slot_older;
-  wire [COLS-1:0] new_skip;
-  wire [1:0] spare_new_valid;
-  wire [2*FR_ROW_W-1:0] spare_new_row;
-  wire [1:0] free_rows;
+  wire round;
+  wire extract;
+  wire decided;
+  wire unrepairable;
+  wire [1:0] spare_good;
+  wire [1:0] spare_bad;
   wire [1:0] free_cols;
-  wire online_unrepairable;
-  wire settled;
-
-  wire start_cur_c0;
-  wire start_cur_c1;
-  wire [1:0] start_free_cols;
-  wire [1:0] start_spare_free;
-  assign start_cur_c0 = cur_repair[FR_REP_C0_VALID];
-  assign start_cur_c1 = cur_repair[FR_REP_C1_VALID];
-  assign start_free_cols = 2'd2 - {1'b0, start_cur_c0} - {1'b0, start_cur_c1};
-  assign start_spare_free = (FR_HAS_ROW_REPAIR != 0) ?
-      ~{cur_repair[FR_REP_R1_VALID], cur_repair[FR_REP_R0_VALID]} : 2'b00;
+  wire [1:0] new_row_valid;
+  wire [2*ROW_W-1:0] new_row;
+  wire [1:0] new_skips;
+  wire [2*COL_W-1:0] new_skip_list;
+  wire [ENTRIES-1:0] entry_valid;
+  wire [ENTRIES*ENTRIES-1:0] entry_older;
+  wire [ENTRIES*ROW_W-1:0] entry_row;
+  wire ext_found;
+  wire [COL_W-1:0] ext_col;
+  wire [ENTRIES-1:0] ext_member;
+  assign round   = rec_valid | (state == ST_DRAIN);
+  assign extract = state == ST_EXTRACT;
 
   fr_bira_tab #(
-      .SLOTS   (SLOTS),
       .COLS    (COLS),
-      .ROW_W   (FR_ROW_W),
+      .COL_W   (COL_W),
+      .ROW_W   (ROW_W),
       .HAS_ROWS(FR_HAS_ROW_REPAIR)
   ) u_tab (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start          (mb_step_start),
-      .spare_free_init(start_spare_free),
-      .free_cols_init (start_free_cols),
-      .spare_bad      (spare_bad),
-      .spare_bad_next (spare_bad_next),
-      .in_valid       (fail_valid),
-      .in_row         (fail_row),
-      .in_bits        (fail_bits),
-      .slot_valid     (slot_valid),
-      .slot_row       (slot_row),
-      .slot_bits      (slot_bits),
-      .slot_older     (slot_older),
-      .new_skip       (new_skip),
-      .spare_new_valid(spare_new_valid),
-      .spare_new_row  (spare_new_row),
-      .free_rows      (free_rows),
-      .free_cols      (free_cols),
-      .unrepairable   (online_unrepairable),
-      .settled        (settled)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .hold         (state > ST_DRAIN),
+      .old_row_valid(old_row_valid),
+      .old_skips    ({1'b0, old_c0_valid} + {1'b0, old_c1_valid}),
+      .rec_valid    (rec_valid),
+      .rec_row      (gf_row[ROW_W-1:0]),
+      .rec_bits     (gf_bits[COLS-1:0]),
+      .rec_hit      (gf_hit),
+      .round        (round),
+      .extract      (extract),
+      .decided      (decided),
+      .unrepairable (unrepairable),
+      .spare_good   (spare_good),
+      .spare_bad    (spare_bad),
+      .free_cols    (free_cols),
+      .new_row_valid(new_row_valid),
+      .new_row      (new_row),
+      .new_skips    (new_skips),
+      .new_skip_list(new_skip_list),
+      .entry_valid  (entry_valid),
+      .entry_older  (entry_older),
+      .entry_row    (entry_row),
+      .ext_found    (ext_found),
+      .ext_col      (ext_col),
+      .ext_member   (ext_member)
   );
 
   // final allocation
   wire alloc_start;
   wire alloc_done;
   wire alloc_success;
-  wire [SLOTS-1:0] row_pick_first;
-  wire [SLOTS-1:0] row_pick_second;
-  wire [COLS-1:0] col_pick;
-  assign alloc_start = (state == ST_DRAIN) & settled & ~idle;
+  wire [ENTRIES-1:0] row_pick_first;
+  wire [ENTRIES-1:0] row_pick_second;
+  wire [1:0] col_picks;
+  wire [2*COL_W-1:0] col_pick_list;
+  assign alloc_start = (state == ST_EXTRACT) & ~ext_found;
 
   fr_bira_alloc #(
-      .SLOTS   (SLOTS),
-      .COLS    (COLS),
+      .ENTRIES (ENTRIES),
+      .COL_W   (COL_W),
       .HAS_ROWS(FR_HAS_ROW_REPAIR)
   ) u_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear | (state == ST_DRAIN)),
+      .ext_found      (ext_found),
+      .ext_col        (ext_col),
+      .ext_member     (ext_member),
       .start          (alloc_start),
-      .slot_valid     (slot_valid),
-      .slot_bits      (slot_bits),
-      .slot_older     (slot_older),
-      .free_rows      (free_rows),
+      .entry_valid    (entry_valid),
+      .entry_older    (entry_older),
+      .free_rows      ({1'b0, spare_good[0]} + {1'b0, spare_good[1]}),
       .free_cols      (free_cols),
       .done           (alloc_done),
       .success        (alloc_success),
       .row_pick_first (row_pick_first),
       .row_pick_second(row_pick_second),
-      .col_pick       (col_pick)
+      .col_picks      (col_picks),
+      .col_pick_list  (col_pick_list)
   );
 
-  // new skips, lowest and highest
-  wire [COLS-1:0] skip_all;
-  reg [COLS-1:0] skip_below;
-  reg [COLS-1:0] skip_above;
-  reg [FR_PCOL_W-1:0] skip_low;
-  reg [FR_PCOL_W-1:0] skip_high;
-  assign skip_all = new_skip | col_pick;
-
-  always @(*) begin : c_skip_below
-    integer i;
-    integer step;
-    skip_below = skip_all << 1;
-    skip_above = skip_all >> 1;
-    for (step = 1; step < COLS; step = step * 2) begin
-      skip_below = skip_below | (skip_below << step);
-      skip_above = skip_above | (skip_above >> step);
+  // zero extension to the repair layout
+  function [FR_ROW_W-1:0] row_wide;
+    input [ROW_W-1:0] value;
+    reg [FR_ROW_W+ROW_W-1:0] unused_pad;
+    begin
+      unused_pad = {{FR_ROW_W{1'b0}}, value};
+      row_wide   = unused_pad[FR_ROW_W-1:0];
     end
-    skip_low  = {FR_PCOL_W{1'b0}};
-    skip_high = {FR_PCOL_W{1'b0}};
-    for (i = 0; i < COLS; i = i + 1) begin
-      if (skip_all[i] & ~skip_below[i]) skip_low = skip_low | i[FR_PCOL_W-1:0];
-      if (skip_all[i] & ~skip_above[i]) skip_high = skip_high | i[FR_PCOL_W-1:0];
+  endfunction
+
+  function [FR_PCOL_W-1:0] col_wide;
+    input [COL_W-1:0] value;
+    reg [FR_PCOL_W+COL_W-1:0] unused_pad;
+    begin
+      unused_pad = {{FR_PCOL_W{1'b0}}, value};
+      col_wide   = unused_pad[FR_PCOL_W-1:0];
     end
-  end
+  endfunction
 
-  // final picks take the lowest free good spares in pick order
-  reg [FR_ROW_W-1:0] pick_row_first;
-  reg [FR_ROW_W-1:0] pick_row_second;
-  always @(*) begin : c_pick_row_first
-    integer i;
-    pick_row_first  = {FR_ROW_W{1'b0}};
-    pick_row_second = {FR_ROW_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      pick_row_first = pick_row_first |
-          ({FR_ROW_W{row_pick_first[i]}} & slot_row[i*FR_ROW_W+:FR_ROW_W]);
-      pick_row_second = pick_row_second |
-          ({FR_ROW_W{row_pick_second[i]}} & slot_row[i*FR_ROW_W+:FR_ROW_W]);
+  // new skips in physical columns, through the old column shift
+  function [FR_PCOL_W-1:0] physical;
+    input [COL_W-1:0] logical;
+    input c0_valid;
+    input [FR_PCOL_W-1:0] c0;
+    input c1_valid;
+    input [FR_PCOL_W-1:0] c1;
+    reg [FR_PCOL_W-1:0] shifted;
+    begin
+      shifted = col_wide(logical);
+      if (c0_valid && shifted >= c0) shifted = shifted + 1'b1;
+      if (c1_valid && shifted >= c1) shifted = shifted + 1'b1;
+      physical = shifted;
     end
-  end
+  endfunction
 
-  wire [1:0] spare_good;
-  wire pick_first_valid;
-  wire pick_second_valid;
-  assign spare_good = ~old_row_valid & ~spare_bad & ~spare_new_valid;
-  assign pick_first_valid = |row_pick_first;
-  assign pick_second_valid = |row_pick_second;
-
-  wire fail_unrepairable;
-  assign fail_unrepairable = online_unrepairable | ~alloc_success;
-
-  // new repair, first half: registered skips and spare rows
-  reg build_unrepairable;
-  reg build_has_skip;
-  reg build_two_skips;
-  reg [FR_PCOL_W-1:0] build_skip_low;
-  reg [FR_PCOL_W-1:0] build_skip_high;
-  reg [1:0] build_row_valid;
-  reg [2*FR_ROW_W-1:0] build_row;
-
-  // new repair, second half
-  reg [FR_REP_W-1:0] new_repair;
   reg [FR_PCOL_W-1:0] skip_list[0:3];
   reg [3:0] skip_list_valid;
   reg [FR_PCOL_W-1:0] skip_a;
   reg [FR_PCOL_W-1:0] skip_b;
   reg [1:0] skip_count;
-  reg keep_row0;
-  reg keep_row1;
 
   always @(*) begin : c_skip_list
     integer i;
     skip_list[0] = old_c0;
     skip_list[1] = old_c1;
-    skip_list[2] = build_skip_low;
-    skip_list[3] = build_skip_high;
-    skip_list_valid = {build_two_skips, build_has_skip, old_c1_valid, old_c0_valid};
+    skip_list[2] = physical(
+      (new_skips != 2'd0) ? new_skip_list[0+:COL_W] : col_pick_list[0+:COL_W],
+      old_c0_valid,
+      old_c0,
+      old_c1_valid,
+      old_c1
+    );
+    skip_list[3] = physical(
+      (new_skips == 2'd2) ? new_skip_list[COL_W+:COL_W] :
+        (new_skips == 2'd1) ? col_pick_list[0+:COL_W] : col_pick_list[COL_W+:COL_W],
+      old_c0_valid,
+      old_c0,
+      old_c1_valid,
+      old_c1
+    );
+    skip_list_valid = {
+      ({1'b0, new_skips} + {1'b0, col_picks}) >= 3'd2,
+      (new_skips != 2'd0) | (col_picks != 2'd0),
+      old_c1_valid,
+      old_c0_valid
+    };
     skip_a = {FR_PCOL_W{1'b0}};
     skip_b = {FR_PCOL_W{1'b0}};
     skip_count = 2'd0;
@@ -359,23 +298,74 @@ module fr_bira (
         skip_count = skip_count + 2'd1;
       end
     end
+  end
 
+  // final rows, each taking the lowest free good spare row left
+  reg [ROW_W-1:0] pick_row_first;
+  reg [ROW_W-1:0] pick_row_second;
+
+  always @(*) begin : c_pick_rows
+    integer e;
+    pick_row_first  = {ROW_W{1'b0}};
+    pick_row_second = {ROW_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      pick_row_first = pick_row_first | ({ROW_W{row_pick_first[e]}} & entry_row[e*ROW_W+:ROW_W]);
+      pick_row_second = pick_row_second | ({ROW_W{row_pick_second[e]}} & entry_row[e*ROW_W+:ROW_W]);
+    end
+  end
+
+  reg [1:0] final_row_valid;
+  reg [2*ROW_W-1:0] final_row;
+
+  always @(*) begin
+    final_row_valid = new_row_valid;
+    final_row = new_row;
+    if (|row_pick_first) begin
+      if (spare_good[0]) begin
+        final_row_valid[0]  = 1'b1;
+        final_row[0+:ROW_W] = pick_row_first;
+        if (|row_pick_second) begin
+          final_row_valid[1] = 1'b1;
+          final_row[ROW_W+:ROW_W] = pick_row_second;
+        end
+      end else begin
+        final_row_valid[1] = 1'b1;
+        final_row[ROW_W+:ROW_W] = pick_row_first;
+      end
+    end
+  end
+
+  // new repair, registered in two halves
+  reg build_unrepairable;
+  reg build_two_skips;
+  reg build_one_skip;
+  reg [FR_PCOL_W-1:0] build_skip_a;
+  reg [FR_PCOL_W-1:0] build_skip_b;
+  reg [1:0] build_row_valid;
+  reg [2*FR_ROW_W-1:0] build_row;
+  reg [1:0] build_bad;
+
+  reg [FR_REP_W-1:0] new_repair;
+  reg keep_row0;
+  reg keep_row1;
+
+  always @(*) begin
     new_repair = {FR_REP_W{1'b0}};
-    new_repair[FR_REP_C0_VALID] = skip_count != 2'd0;
-    new_repair[FR_REP_C1_VALID] = skip_count == 2'd2;
-    if (skip_count == 2'd2 && skip_b < skip_a) begin
-      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = skip_b;
-      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = skip_a;
+    new_repair[FR_REP_C0_VALID] = build_one_skip | build_two_skips;
+    new_repair[FR_REP_C1_VALID] = build_two_skips;
+    if (build_two_skips && build_skip_b < build_skip_a) begin
+      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = build_skip_b;
+      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = build_skip_a;
     end else begin
-      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = skip_a;
-      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = skip_b;
+      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = build_skip_a;
+      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = build_skip_b;
     end
 
     // a bad spare loses its entry when its row moved to the other spare
     keep_row0 = old_row_valid[0] &
-        ~(spare_bad[0] & build_row_valid[1] & (build_row[FR_ROW_W+:FR_ROW_W] == old_row0));
+        ~(build_bad[0] & build_row_valid[1] & (build_row[FR_ROW_W+:FR_ROW_W] == old_row0));
     keep_row1 = old_row_valid[1] &
-        ~(spare_bad[1] & build_row_valid[0] & (build_row[0+:FR_ROW_W] == old_row1));
+        ~(build_bad[1] & build_row_valid[0] & (build_row[0+:FR_ROW_W] == old_row1));
     if (build_row_valid[0]) begin
       new_repair[FR_REP_R0_VALID] = 1'b1;
       new_repair[FR_REP_R0_LSB+:FR_ROW_W] = build_row[0+:FR_ROW_W];
@@ -402,61 +392,48 @@ module fr_bira (
     if (!rst_n) begin
       state <= ST_IDLE;
       idle <= 1'b1;
-      width <= {WIDTH_W{1'b0}};
-      old_repair <= {FR_REP_W{1'b0}};
-      spare_bad <= 2'b00;
       any_record <= 1'b0;
+      old_repair <= {FR_REP_W{1'b0}};
       build_unrepairable <= 1'b0;
-      build_has_skip <= 1'b0;
       build_two_skips <= 1'b0;
-      build_skip_low <= {FR_PCOL_W{1'b0}};
-      build_skip_high <= {FR_PCOL_W{1'b0}};
+      build_one_skip <= 1'b0;
+      build_skip_a <= {FR_PCOL_W{1'b0}};
+      build_skip_b <= {FR_PCOL_W{1'b0}};
       build_row_valid <= 2'b00;
       build_row <= {2 * FR_ROW_W{1'b0}};
+      build_bad <= 2'b00;
       done_q <= 1'b0;
       status_q <= FR_BR_UNTESTED;
       repair_q <= {FR_REP_W{1'b0}};
       changed_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
-
-      if (fail_valid) any_record <= 1'b1;
-      spare_bad <= spare_bad_next;
+      if (rec_valid) any_record <= 1'b1;
 
       if (mb_step_start) begin
         state <= ST_ACTIVE;
-        idle <= start_idle;
-        width <= start_width;
+        idle <= STEP_IDLE[mb_step];
         old_repair <= cur_repair;
-        any_record <= 1'b0;
+        any_record <= rec_valid;
       end else begin
         case (state)
           ST_ACTIVE: if (mb_step_end) state <= ST_DRAIN;
-          ST_DRAIN:  if (idle) state <= ST_BUILD;
- else if (settled) state <= ST_ALLOC;
-          ST_ALLOC:  if (alloc_done) state <= ST_BUILD;
+          ST_DRAIN: begin
+            if (unrepairable) state <= ST_BUILD;
+            else if (!decided) state <= ST_EXTRACT;
+          end
+          ST_EXTRACT: if (!ext_found) state <= ST_ALLOC;
+          ST_ALLOC: if (alloc_done) state <= ST_BUILD;
           ST_BUILD: begin
             state <= ST_RESULT;
-            build_unrepairable <= fail_unrepairable;
-            build_has_skip <= |skip_all;
-            build_two_skips <= skip_low != skip_high;
-            build_skip_low <= skip_low;
-            build_skip_high <= skip_high;
-            build_row_valid <= spare_new_valid;
-            build_row <= spare_new_row;
-            if (pick_first_valid) begin
-              if (spare_good[0]) begin
-                build_row_valid[0] <= 1'b1;
-                build_row[0+:FR_ROW_W] <= pick_row_first;
-                if (pick_second_valid && spare_good[1]) begin
-                  build_row_valid[1] <= 1'b1;
-                  build_row[FR_ROW_W+:FR_ROW_W] <= pick_row_second;
-                end
-              end else begin
-                build_row_valid[1] <= 1'b1;
-                build_row[FR_ROW_W+:FR_ROW_W] <= pick_row_first;
-              end
-            end
+            build_unrepairable <= unrepairable | ~alloc_success;
+            build_two_skips <= skip_count == 2'd2;
+            build_one_skip <= skip_count == 2'd1;
+            build_skip_a <= skip_a;
+            build_skip_b <= skip_b;
+            build_row_valid <= final_row_valid & {2{FR_HAS_ROW_REPAIR != 0}};
+            build_row <= {row_wide(final_row[ROW_W+:ROW_W]), row_wide(final_row[0+:ROW_W])};
+            build_bad <= spare_bad;
           end
           ST_RESULT: begin
             state  <= ST_IDLE;
@@ -479,7 +456,7 @@ module fr_bira (
               changed_q <= new_repair != old_repair;
             end
           end
-          default:   state <= ST_IDLE;
+          default: state <= ST_IDLE;
         endcase
       end
     end

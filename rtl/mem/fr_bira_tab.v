@@ -1,438 +1,422 @@
-// Online repair analysis of one BIRA engine: failing-row table, must-repair
-// rules and spare state. The row match and bitmap merge are the only
-// single-cycle loop; counts and column votes are taken on a registered copy
-// and decided one cycle after the merge. A fail that merged while the
-// decision on the fails before it was still open is taken back when that
-// decision allocates a spare, and merges again once no rule applies, so every
-// fail sees the table exactly as the one-at-a-time algorithm leaves it. A
-// fifth row may sit in the table while its own rules run, and one more slot
-// holds the fail merged behind it.
+// Online analysis of one BIRA engine: the failing-row table, the spares given
+// so far and the decision rounds. A record merges into the table in the cycle
+// it arrives, while the round for it decides on the table as the previous
+// record left it. The decision is registered and applied in the next cycle,
+// and until then it is masked into every read of the table, so row match and
+// merge are the only single-cycle loop. At step end the same column search
+// lists the columns left in the table, lowest first, for the final
+// allocation.
 module fr_bira_tab (
     clk,
     rst_n,
-    start,
-    spare_free_init,
-    free_cols_init,
-    spare_bad,
-    spare_bad_next,
-    in_valid,
-    in_row,
-    in_bits,
-    slot_valid,
-    slot_row,
-    slot_bits,
-    slot_older,
-    new_skip,
-    spare_new_valid,
-    spare_new_row,
-    free_rows,
-    free_cols,
+    clear,
+    hold,
+    old_row_valid,
+    old_skips,
+    rec_valid,
+    rec_row,
+    rec_bits,
+    rec_hit,
+    round,
+    extract,
+    decided,
     unrepairable,
-    settled
+    spare_good,
+    spare_bad,
+    free_cols,
+    new_row_valid,
+    new_row,
+    new_skips,
+    new_skip_list,
+    entry_valid,
+    entry_older,
+    entry_row,
+    ext_found,
+    ext_col,
+    ext_member
 );
 
-  parameter SLOTS = 6;
-  parameter COLS = 146;
+  parameter COLS = 144;
+  parameter COL_W = 8;
   parameter ROW_W = 11;
   parameter HAS_ROWS = 1;
-  parameter QUEUE_DEPTH = 8;
 
-  localparam QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam QUEUE_W = ROW_W + COLS;
+  // the vote logic below is written for exactly five entries
+  localparam ENTRIES = 5;
   localparam TABLE_ROWS = 4;
+  localparam GROUP_W = 8;
+  localparam GROUPS = (COLS + GROUP_W - 1) / GROUP_W;
 
   input wire clk;
   input wire rst_n;
-  input wire start;
-  input wire [1:0] spare_free_init;
-  input wire [1:0] free_cols_init;
-  input wire [1:0] spare_bad;
-  input wire [1:0] spare_bad_next;
+  input wire clear;
+  input wire hold;
+  input wire [1:0] old_row_valid;
+  input wire [1:0] old_skips;
 
-  // mapped fail
-  input wire in_valid;
-  input wire [ROW_W-1:0] in_row;
-  input wire [COLS-1:0] in_bits;
+  // record, already inside the step's window
+  input wire rec_valid;
+  input wire [ROW_W-1:0] rec_row;
+  input wire [COLS-1:0] rec_bits;
+  input wire [1:0] rec_hit;
 
-  // table and spare state
-  output reg [SLOTS-1:0] slot_valid;
-  output reg [SLOTS*ROW_W-1:0] slot_row;
-  output reg [SLOTS*COLS-1:0] slot_bits;
-  output reg [SLOTS*SLOTS-1:0] slot_older;
-  output reg [COLS-1:0] new_skip;
-  output reg [1:0] spare_new_valid;
-  output reg [2*ROW_W-1:0] spare_new_row;
-  output wire [1:0] free_rows;
-  output reg [1:0] free_cols;
+  input wire round;
+  input wire extract;
+
+  // spares and status
+  output wire decided;
   output reg unrepairable;
-  output wire settled;
+  output wire [1:0] spare_good;
+  output wire [1:0] spare_bad;
+  output wire [1:0] free_cols;
+  output reg [1:0] new_row_valid;
+  output reg [2*ROW_W-1:0] new_row;
+  output reg [1:0] new_skips;
+  output reg [2*COL_W-1:0] new_skip_list;
+
+  // table for the final allocation
+  output reg [ENTRIES-1:0] entry_valid;
+  output reg [ENTRIES*ENTRIES-1:0] entry_older;
+  output reg [ENTRIES*ROW_W-1:0] entry_row;
+  output wire ext_found;
+  output wire [COL_W-1:0] ext_col;
+  output wire [ENTRIES-1:0] ext_member;
 
   genvar g;
 
-  // fail merged last cycle, not yet confirmed
-  reg ev_valid;
-  reg [SLOTS-1:0] ev_slot;
-  reg ev_created;
-  reg [ROW_W-1:0] ev_row;
-  reg [COLS-1:0] ev_bits;
-  reg [COLS-1:0] ev_pre;
+  // Table state. An entry's bits never hold a column older than the pending
+  // skip, and cnt is the entry's column count saturated at 3. The bits of an
+  // invalid entry are masked wherever they are read, so they need no reset.
+  reg [ENTRIES*COLS-1:0] entry_bits;
+  reg [2*ENTRIES-1:0] entry_cnt;
+  reg [ENTRIES-1:0] row_clear;
+  reg [COLS-1:0] skip;
+  reg [1:0] bad;
+  assign spare_bad = bad;
 
-  // fail taken back, merged again first
-  reg retry_valid;
-  reg [ROW_W-1:0] retry_row;
-  reg [COLS-1:0] retry_bits;
-
-  // fails that arrived while the merge was held
-  reg [QUEUE_W-1:0] queue[0:QUEUE_DEPTH-1];
-  reg [QUEUE_PTR_W-1:0] queue_head;
-  reg [QUEUE_PTR_W-1:0] queue_tail;
-  reg [QUEUE_PTR_W:0] queue_count;
-
-  // counts of the table copy, and whether (and where first) a column fails
-  // in more rows than there are free good spare rows
-  reg [2*SLOTS-1:0] count_q;
-  reg col_violate;
-  reg [COLS-1:0] col_lowest;
-
-  reg [1:0] spare_free;
-
-  // free good spare rows
-  wire [1:0] spare_good;
-  assign spare_good = (HAS_ROWS != 0) ? (spare_free & ~spare_bad & ~spare_new_valid) : 2'b00;
+  // spare state
+  wire [1:0] free_rows;
+  assign spare_good = (HAS_ROWS != 0) ? (~old_row_valid & ~bad & ~new_row_valid) : 2'b00;
   assign free_rows  = {1'b0, spare_good[0]} + {1'b0, spare_good[1]};
+  assign free_cols  = 2'd2 - old_skips - new_skips;
 
-  // must-repair decision: every violating row, else the lowest violating column
-  wire [SLOTS-1:0] row_take;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_row_take
-      assign row_take[g] = slot_valid[g] & (count_q[2*g+:2] > free_cols);
+  // table with the pending decision applied
+  reg [ENTRIES-1:0] has_skip;
+  reg [ENTRIES-1:0] live;
+  reg [2*ENTRIES-1:0] live_cnt;
+  reg [ENTRIES*COLS-1:0] live_bits;
+
+  always @(*) begin : c_live
+    integer e;
+    reg [1:0] count;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      has_skip[e] = |(entry_bits[e*COLS+:COLS] & skip);
+      count = entry_cnt[2*e+:2];
+      live[e] = entry_valid[e] & ~row_clear[e] & ~(has_skip[e] & (count == 2'd1));
+      if (!live[e]) live_cnt[2*e+:2] = 2'd0;
+      else if (has_skip[e] && count != 2'd3) live_cnt[2*e+:2] = count - 2'd1;
+      else live_cnt[2*e+:2] = count;
+      live_bits[e*COLS+:COLS] = entry_bits[e*COLS+:COLS] & ~skip &
+          {COLS{entry_valid[e] & ~row_clear[e]}};
     end
-  endgenerate
+  end
 
-  wire [COLS-1:0] col_take;
-  wire [1:0] row_take_count;
-  assign col_take = col_lowest & {COLS{~(|row_take)}};
+  reg [2:0] live_count;
+  always @(*) begin : c_live_count
+    integer e;
+    live_count = 3'd0;
+    for (e = 0; e < ENTRIES; e = e + 1) live_count = live_count + {2'b00, live[e]};
+  end
 
-  fr_bira_cnt #(
-      .WIDTH(SLOTS)
-  ) u_row_take_count (
-      .bits (row_take),
-      .count(row_take_count)
-  );
+  wire four_or_more;
+  wire full;
+  assign four_or_more = live_count >= TABLE_ROWS[2:0];
+  assign full = live_count > TABLE_ROWS[2:0];
 
-  wire take;
-  wire over;
-  assign take = col_violate | (|row_take);
-  assign over = ((|col_take) & (free_cols == 2'd0)) | (row_take_count > free_rows);
+  // column votes, at least one, two and three entries out of five
+  reg [COLS-1:0] vote1;
+  reg [COLS-1:0] vote2;
+  reg [COLS-1:0] vote3;
 
-  // rows taken together get spares in table order
-  reg [SLOTS-1:0] row_take_first;
-  reg [SLOTS-1:0] row_take_second;
+  always @(*) begin : c_votes
+    integer c;
+    reg any_ab;
+    reg both_ab;
+    reg any_cd;
+    reg both_cd;
+    reg two_abcd;
+    reg last;
+    for (c = 0; c < COLS; c = c + 1) begin
+      any_ab = live_bits[0*COLS+c] | live_bits[1*COLS+c];
+      both_ab = live_bits[0*COLS+c] & live_bits[1*COLS+c];
+      any_cd = live_bits[2*COLS+c] | live_bits[3*COLS+c];
+      both_cd = live_bits[2*COLS+c] & live_bits[3*COLS+c];
+      last = live_bits[4*COLS+c];
+      two_abcd = both_ab | both_cd | (any_ab & any_cd);
+      vote1[c] = any_ab | any_cd | last;
+      vote2[c] = two_abcd | (last & (any_ab | any_cd));
+      vote3[c] = (both_ab & any_cd) | (both_cd & any_ab) | (last & two_abcd);
+    end
+  end
+
+  // row rule
+  reg [ENTRIES-1:0] over;
+  reg [ENTRIES-1:0] over_first;
+  reg [1:0] over_count;
   reg [ROW_W-1:0] row_first;
   reg [ROW_W-1:0] row_second;
-  reg older_taken;
 
-  always @(*) begin : c_take_order
-    integer i;
-    integer j;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      older_taken = 1'b0;
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i) older_taken = older_taken | (row_take[j] & slot_older[j*SLOTS+i]);
-      end
-      row_take_first[i] = row_take[i] & ~older_taken;
+  always @(*) begin : c_row_rule
+    integer e;
+    integer o;
+    reg earlier;
+    over_count = 2'd0;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      over[e] = live[e] & (live_cnt[2*e+:2] > free_cols);
+      if (over[e] && over_count != 2'd3) over_count = over_count + 2'd1;
     end
-    row_take_second = row_take & ~row_take_first;
-    row_first = {ROW_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      earlier = 1'b0;
+      for (o = 0; o < ENTRIES; o = o + 1) begin
+        if (o != e) earlier = earlier | (over[o] & entry_older[o*ENTRIES+e]);
+      end
+      over_first[e] = over[e] & ~earlier;
+    end
+    row_first  = {ROW_W{1'b0}};
     row_second = {ROW_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      row_first  = row_first | ({ROW_W{row_take_first[i]}} & slot_row[i*ROW_W+:ROW_W]);
-      row_second = row_second | ({ROW_W{row_take_second[i]}} & slot_row[i*ROW_W+:ROW_W]);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      row_first  = row_first | ({ROW_W{over_first[e]}} & entry_row[e*ROW_W+:ROW_W]);
+      row_second = row_second | ({ROW_W{over[e] & ~over_first[e]}} & entry_row[e*ROW_W+:ROW_W]);
     end
   end
 
-  // spare rows after this decision
-  reg [1:0] spare_new_valid_d;
+  wire any_over;
+  wire row_short;
+  assign any_over  = |over;
+  assign row_short = over_count > free_rows;
+
+  // column and overflow rules
+  wire any_vote1;
+  wire any_vote2;
+  wire any_vote3;
+  wire col_rule;
+  wire overflow_rule;
+  assign any_vote1 = |vote1;
+  assign any_vote2 = |vote2;
+  assign any_vote3 = |vote3;
+  assign col_rule = (free_rows == 2'd0) ? any_vote1 : (free_rows == 2'd1) ? any_vote2 : any_vote3;
+  assign overflow_rule = four_or_more & (free_cols != 2'd0) & any_vote2;
+
+  // Columns ranked for the search. With two free spare rows an over-limit
+  // column needs three votes; without one the overflow rule wants two.
+  reg [COLS-1:0] ranked;
   always @(*) begin
-    spare_new_valid_d = spare_new_valid;
-    if (HAS_ROWS != 0 && take && !over && row_take != {SLOTS{1'b0}}) begin
-      if (spare_good[0]) begin
-        spare_new_valid_d[0] = 1'b1;
-        if (row_take_second != {SLOTS{1'b0}}) spare_new_valid_d[1] = 1'b1;
+    if (extract || free_rows == 2'd0) ranked = vote1;
+    else if (free_rows == 2'd1 || !any_vote3) ranked = vote2;
+    else ranked = vote3;
+  end
+
+  // Lowest ranked column, found in groups of eight so that the search and the
+  // encoder stay a few gates deep.
+  reg [GROUPS*GROUP_W-1:0] ranked_pad;
+  reg [GROUPS-1:0] group_any;
+  reg [GROUPS-1:0] group_below;
+  reg [GROUPS-1:0] group_first;
+  reg [GROUPS*GROUP_W-1:0] in_group_below;
+  reg [GROUPS*GROUP_W-1:0] lowest_pad;
+  reg [GROUP_W-1:0] first_bits;
+  reg [COL_W+2:0] lowest_wide;
+  wire [COLS-1:0] lowest;
+  wire [COL_W-1:0] lowest_col;
+
+  always @(*) begin : c_lowest
+    integer i;
+    integer k;
+    integer step;
+    ranked_pad = {GROUPS * GROUP_W{1'b0}};
+    ranked_pad[COLS-1:0] = ranked;
+    for (k = 0; k < GROUPS; k = k + 1) begin
+      group_any[k] = |ranked_pad[k*GROUP_W+:GROUP_W];
+      in_group_below[k*GROUP_W+:GROUP_W] = ranked_pad[k*GROUP_W+:GROUP_W] << 1;
+      for (step = 1; step < GROUP_W; step = step * 2) begin
+        in_group_below[k*GROUP_W+:GROUP_W] = in_group_below[k*GROUP_W+:GROUP_W] |
+            (in_group_below[k*GROUP_W+:GROUP_W] << step);
+      end
+    end
+    group_below = group_any << 1;
+    for (step = 1; step < GROUPS; step = step * 2)
+    group_below = group_below | (group_below << step);
+    group_first = group_any & ~group_below;
+    first_bits  = {GROUP_W{1'b0}};
+    lowest_wide = {(COL_W + 3) {1'b0}};
+    for (k = 0; k < GROUPS; k = k + 1) begin
+      lowest_pad[k*GROUP_W+:GROUP_W] = ranked_pad[k*GROUP_W+:GROUP_W] &
+          ~in_group_below[k*GROUP_W+:GROUP_W] & {GROUP_W{~group_below[k]}};
+      first_bits = first_bits | (lowest_pad[k*GROUP_W+:GROUP_W]);
+    end
+    // address: group number from the first group, bit number from its one-hot
+    for (i = 0; i < COL_W + 3; i = i + 1) begin
+      if (i < 3) begin
+        for (k = 0; k < GROUP_W; k = k + 1)
+        if (((k >> i) & 1) != 0) lowest_wide[i] = lowest_wide[i] | first_bits[k];
       end else begin
-        spare_new_valid_d[1] = 1'b1;
+        for (k = 0; k < GROUPS; k = k + 1)
+        if (((k >> (i - 3)) & 1) != 0) lowest_wide[i] = lowest_wide[i] | group_first[k];
       end
     end
   end
 
-  wire [1:0] spare_good_d;
-  wire [1:0] free_rows_d;
-  assign spare_good_d = (HAS_ROWS != 0) ? (spare_free & ~spare_bad_next & ~spare_new_valid_d) : 2'b00;
-  assign free_rows_d = {1'b0, spare_good_d[0]} + {1'b0, spare_good_d[1]};
+  assign lowest = lowest_pad[COLS-1:0];
+  assign lowest_col = lowest_wide[COL_W-1:0];
 
-  // merge source: the fail taken back, then the queue, then the input
-  wire queue_empty;
-  wire queue_full;
-  wire from_retry;
-  wire from_queue;
-  wire from_input;
-  assign queue_empty = queue_count == {(QUEUE_PTR_W + 1) {1'b0}};
-  assign queue_full  = queue_count == QUEUE_DEPTH[QUEUE_PTR_W:0];
-  assign from_retry  = retry_valid;
-  assign from_queue  = ~retry_valid & ~queue_empty;
-  assign from_input  = ~retry_valid & queue_empty & in_valid;
+  // decision of this round
+  wire take_rows;
+  wire take_col;
+  wire round_lost;
+  assign take_rows = round & ~unrepairable & any_over & ~row_short;
+  assign take_col = round & ~unrepairable & ~any_over &
+      ((col_rule & (free_cols != 2'd0)) | (~col_rule & overflow_rule));
+  assign round_lost = round & ~unrepairable &
+      (any_over ? row_short : col_rule ? (free_cols == 2'd0) : (~overflow_rule & full));
+  assign decided = any_over | col_rule | overflow_rule | full;
 
-  wire [ROW_W-1:0] source_row;
-  wire [COLS-1:0] source_bits;
-  wire [QUEUE_W-1:0] queue_out;
-  assign queue_out   = queue[queue_head];
-  assign source_row  = from_retry ? retry_row : from_queue ? queue_out[COLS+:ROW_W] : in_row;
-  assign source_bits = from_retry ? retry_bits : from_queue ? queue_out[0+:COLS] : in_bits;
+  // record filter, row match and merge
+  wire [COLS-1:0] rec_cols;
+  wire rec_any;
+  wire row_spared;
+  assign rec_cols = rec_bits & ~skip;
+  assign rec_any = |rec_cols;
+  assign row_spared = (HAS_ROWS != 0) &
+      ((new_row_valid[0] & (new_row[0+:ROW_W] == rec_row)) |
+       (new_row_valid[1] & (new_row[ROW_W+:ROW_W] == rec_row)));
 
-  wire merge_go;
-  wire pop;
-  wire push;
-  assign merge_go = ~take & ~unrepairable & (from_retry | from_queue | from_input);
-  assign pop = merge_go & from_queue;
-  assign push = in_valid & ~unrepairable & ~(take & over) & ~(merge_go & from_input);
-
-  // row match and merge
-  wire [COLS-1:0] merge_cols;
-  assign merge_cols = source_bits & ~new_skip;
-
-  reg [SLOTS-1:0] match;
-  reg [SLOTS-1:0] free_first;
-  reg seen_free;
+  reg [ENTRIES-1:0] match;
+  reg [ENTRIES-1:0] free_first;
   reg [COLS-1:0] match_bits;
 
-  always @(*) begin : c_row_match
-    integer i;
-    seen_free  = 1'b0;
+  always @(*) begin : c_match
+    integer e;
+    reg seen;
+    seen = 1'b0;
     match_bits = {COLS{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      match[i] = slot_valid[i] & (slot_row[i*ROW_W+:ROW_W] == source_row);
-      free_first[i] = ~slot_valid[i] & ~seen_free;
-      seen_free = seen_free | ~slot_valid[i];
-      match_bits = match_bits | ({COLS{match[i]}} & slot_bits[i*COLS+:COLS]);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      match[e] = live[e] & (entry_row[e*ROW_W+:ROW_W] == rec_row);
+      free_first[e] = ~live[e] & ~seen;
+      seen = seen | ~live[e];
+      match_bits = match_bits | ({COLS{match[e]}} & live_bits[e*COLS+:COLS]);
     end
   end
 
-  wire row_has_spare;
-  assign row_has_spare = (HAS_ROWS != 0) &
-      ((spare_new_valid[0] & (spare_new_row[0+:ROW_W] == source_row)) |
-       (spare_new_valid[1] & (spare_new_row[ROW_W+:ROW_W] == source_row)));
-
-  wire merge_en;
+  wire want;
   wire create;
-  wire [SLOTS-1:0] merge_slot;
-  wire [SLOTS-1:0] create_slot;
-  wire no_slot;
-  assign merge_en = merge_go & ~row_has_spare & (|merge_cols);
-  assign merge_slot = match & {SLOTS{merge_en}};
-  assign create = merge_en & ~(|match);
-  assign create_slot = free_first & {SLOTS{create}};
-  assign no_slot = create & (&slot_valid);
+  wire no_room;
+  wire covered;
+  wire [ENTRIES-1:0] merge_sel;
+  wire [ENTRIES-1:0] create_sel;
+  assign want = rec_valid & ~unrepairable & ~row_spared & rec_any;
+  assign create = want & ~(|match) & ~full;
+  assign no_room = want & ~(|match) & full;
+  assign create_sel = free_first & {ENTRIES{create}};
+  assign merge_sel = (match & {ENTRIES{want}}) | create_sel;
 
-  // Rows confirmed by a decision with nothing left to take; a row added by the
-  // fail merged last cycle is not one of them yet. Five rows left are a loss.
-  reg [2:0] others_count;
-  wire overflow;
-  wire back_out;
+  // A record that finds five rows is dropped when this round's column covers it.
+  assign covered = take_col & ~(|(rec_cols & ~lowest));
 
-  always @(*) begin : c_others
-    integer i;
-    others_count = 3'd0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      others_count = others_count + {2'b00, slot_valid[i] & ~(ev_valid & ev_created & ev_slot[i])};
-    end
-  end
-
-  assign overflow = ~take & (others_count > TABLE_ROWS[2:0]);
-  assign back_out = ev_valid & take;
-
-  // table after this cycle's decision, with a taken-back fail removed
-  wire [SLOTS-1:0] restore;
-  wire [SLOTS-1:0] keep;
-  wire [ COLS-1:0] ev_added;
-  assign restore = ev_slot & {SLOTS{back_out}};
-  assign keep = slot_valid & ~row_take & ~(restore &{SLOTS{ev_created}});
-  assign ev_added = ev_bits & ~ev_pre;
-
-  reg [SLOTS*COLS-1:0] kept_bits;
-  reg [SLOTS-1:0] kept_any;
-
-  always @(*) begin : c_kept
-    integer i;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      kept_bits[i*COLS+:COLS] = slot_bits[i*COLS+:COLS] & ~({COLS{restore[i]}} & ev_added) &
-          ~col_take;
-      kept_any[i] = |kept_bits[i*COLS+:COLS];
-    end
-  end
-
-  // next counts and votes; which slots are kept and the taken-back fail are
-  // applied after the count trees so the decision stays off their inputs
-  wire [SLOTS*COLS-1:0] count_cols;
-  wire [2*SLOTS-1:0] count_plain;
-  wire [1:0] count_restored;
-  wire [2*SLOTS-1:0] count_d;
-  wire [COLS-1:0] col_violate_d;
-  reg [COLS-1:0] col_below_d;
-  wire ev_kept;
-  assign ev_kept = |(restore & keep);
-
+  // merged entry count
+  wire [1:0] merged_cnt;
   fr_bira_cnt #(
       .WIDTH(COLS)
-  ) u_count_restored (
-      .bits (ev_pre & ~col_take),
-      .count(count_restored)
+  ) u_merged_cnt (
+      .bits (match_bits | rec_cols),
+      .count(merged_cnt)
   );
 
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_count
-      assign count_cols[g*COLS+:COLS] = slot_bits[g*COLS+:COLS] & ~col_take;
-      fr_bira_cnt #(
-          .WIDTH(COLS)
-      ) u_count (
-          .bits (count_cols[g*COLS+:COLS]),
-          .count(count_plain[2*g+:2])
-      );
-      assign count_d[2*g+:2] = ~keep[g] ? 2'd0 : restore[g] ? count_restored : count_plain[2*g+:2];
-    end
-    for (g = 0; g < COLS; g = g + 1) begin : g_vote
-      reg [2:0] votes;
-      always @(*) begin : c_votes
-        integer i;
-        votes = 3'd0;
-        for (i = 0; i < SLOTS; i = i + 1) votes = votes + {2'b00, count_cols[i*COLS+g] & keep[i]};
-        if (ev_kept && ev_added[g] && !col_take[g]) votes = votes - 3'd1;
-      end
-      assign col_violate_d[g] = votes > {1'b0, free_rows_d};
-    end
-  endgenerate
-
-  // lowest violating column, ready for the next decision
-  always @(*) begin : c_col_below
-    integer step;
-    col_below_d = col_violate_d << 1;
-    for (step = 1; step < COLS; step = step * 2) col_below_d = col_below_d | (col_below_d << step);
-  end
-
-  assign settled = unrepairable | (~in_valid & ~ev_valid & ~retry_valid & queue_empty & ~take);
+  // extraction of the remaining columns
+  assign ext_found  = extract & any_vote1;
+  assign ext_col    = lowest_col;
+  assign ext_member = has_skip;
 
   // control state
   always @(posedge clk or negedge rst_n) begin : s_control
-    integer i;
-    integer j;
+    integer e;
+    integer o;
     if (!rst_n) begin
-      slot_valid <= {SLOTS{1'b0}};
-      slot_older <= {SLOTS * SLOTS{1'b0}};
-      ev_valid <= 1'b0;
-      ev_slot <= {SLOTS{1'b0}};
-      ev_created <= 1'b0;
-      retry_valid <= 1'b0;
-      queue_head <= {QUEUE_PTR_W{1'b0}};
-      queue_tail <= {QUEUE_PTR_W{1'b0}};
-      queue_count <= {(QUEUE_PTR_W + 1) {1'b0}};
-      count_q <= {2 * SLOTS{1'b0}};
-      col_violate <= 1'b0;
-      col_lowest <= {COLS{1'b0}};
-      new_skip <= {COLS{1'b0}};
-      spare_free <= 2'b00;
-      spare_new_valid <= 2'b00;
-      spare_new_row <= {2 * ROW_W{1'b0}};
-      free_cols <= 2'd0;
+      entry_valid <= {ENTRIES{1'b0}};
+      entry_older <= {ENTRIES * ENTRIES{1'b0}};
+      entry_cnt <= {2 * ENTRIES{1'b0}};
+      row_clear <= {ENTRIES{1'b0}};
+      skip <= {COLS{1'b0}};
+      bad <= 2'b00;
+      new_row_valid <= 2'b00;
+      new_skips <= 2'd0;
       unrepairable <= 1'b0;
-    end else if (start) begin
-      slot_valid <= {SLOTS{1'b0}};
-      ev_valid <= 1'b0;
-      retry_valid <= 1'b0;
-      queue_head <= {QUEUE_PTR_W{1'b0}};
-      queue_tail <= {QUEUE_PTR_W{1'b0}};
-      queue_count <= {(QUEUE_PTR_W + 1) {1'b0}};
-      count_q <= {2 * SLOTS{1'b0}};
-      col_violate <= 1'b0;
-      col_lowest <= {COLS{1'b0}};
-      new_skip <= {COLS{1'b0}};
-      spare_free <= spare_free_init;
-      spare_new_valid <= 2'b00;
-      spare_new_row <= {2 * ROW_W{1'b0}};
-      free_cols <= free_cols_init;
+    end else if (clear) begin
+      entry_valid <= {ENTRIES{1'b0}};
+      entry_cnt <= {2 * ENTRIES{1'b0}};
+      row_clear <= {ENTRIES{1'b0}};
+      skip <= {COLS{1'b0}};
+      bad <= 2'b00;
+      new_row_valid <= 2'b00;
+      new_skips <= 2'd0;
       unrepairable <= 1'b0;
     end else begin
-      slot_valid <= (keep & kept_any) | create_slot;
-
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        for (j = 0; j < SLOTS; j = j + 1) begin
-          if (i != j) begin
-            if (create_slot[j]) slot_older[i*SLOTS+j] <= 1'b1;
-            else if (create_slot[i]) slot_older[i*SLOTS+j] <= 1'b0;
+      if (!hold) entry_valid <= live | create_sel;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        entry_cnt[2*e+:2] <= merge_sel[e] ? merged_cnt : live_cnt[2*e+:2];
+        for (o = 0; o < ENTRIES; o = o + 1) begin
+          if (o != e && create_sel[e]) begin
+            entry_older[o*ENTRIES+e] <= 1'b1;
+            entry_older[e*ENTRIES+o] <= 1'b0;
           end
         end
       end
 
-      ev_valid <= merge_en;
-      ev_slot <= merge_slot | create_slot;
-      ev_created <= create;
-      if (back_out) retry_valid <= 1'b1;
-      else if (merge_go && from_retry) retry_valid <= 1'b0;
-
-      if (push && !pop) queue_count <= queue_count + 1'b1;
-      else if (pop && !push) queue_count <= queue_count - 1'b1;
-      if (push) queue_tail <= queue_tail + 1'b1;
-      if (pop) queue_head <= queue_head + 1'b1;
-
-      count_q <= count_d;
-      col_violate <= |col_violate_d;
-      col_lowest <= col_violate_d & ~col_below_d;
-
-      if (take && !over) begin
-        new_skip  <= new_skip | col_take;
-        free_cols <= free_cols - {1'b0, |col_take};
-        if (HAS_ROWS != 0 && row_take != {SLOTS{1'b0}}) begin
-          if (spare_good[0]) begin
-            spare_new_valid[0] <= 1'b1;
-            spare_new_row[0+:ROW_W] <= row_first;
-            if (row_take_second != {SLOTS{1'b0}}) begin
-              spare_new_valid[1] <= 1'b1;
-              spare_new_row[ROW_W+:ROW_W] <= row_second;
-            end
-          end else begin
-            spare_new_valid[1] <= 1'b1;
-            spare_new_row[ROW_W+:ROW_W] <= row_first;
-          end
+      row_clear <= over & {ENTRIES{take_rows}};
+      if (take_rows) begin
+        if (spare_good[0]) begin
+          new_row_valid[0] <= 1'b1;
+          if (over_count == 2'd2) new_row_valid[1] <= 1'b1;
+        end else begin
+          new_row_valid[1] <= 1'b1;
         end
       end
 
-      // Each allocation holds back at most two fails (the one taken back and the
-      // one that could not merge), so eight entries cover all four spares. A
-      // full queue would still end the analysis as unrepairable.
-      unrepairable <= unrepairable | (take & over) | overflow | no_slot |
-          (push & queue_full & ~pop);
+      if (take_col || ext_found) skip <= skip | lowest;
+      if (take_col) new_skips <= new_skips + 2'd1;
+
+      if (rec_valid && HAS_ROWS != 0) begin
+        if (rec_hit == 2'd1) bad[0] <= 1'b1;
+        if (rec_hit == 2'd2) bad[1] <= 1'b1;
+      end
+
+      unrepairable <= unrepairable | round_lost | (no_room & ~covered);
     end
   end
 
-  // table contents
-  always @(posedge clk) begin : s_contents
-    integer i;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (create_slot[i]) begin
-        slot_bits[i*COLS+:COLS]  <= merge_cols;
-        slot_row[i*ROW_W+:ROW_W] <= source_row;
+  // spare addresses, read only where their valid bits are set
+  always @(posedge clk) begin
+    if (take_rows) begin
+      if (spare_good[0]) begin
+        new_row[0+:ROW_W] <= row_first;
+        if (over_count == 2'd2) new_row[ROW_W+:ROW_W] <= row_second;
       end else begin
-        slot_bits[i*COLS+:COLS] <= kept_bits[i*COLS+:COLS] | ({COLS{merge_slot[i]}} & merge_cols);
+        new_row[ROW_W+:ROW_W] <= row_first;
       end
     end
-    if (merge_go) begin
-      ev_row  <= source_row;
-      ev_bits <= merge_cols;
-      ev_pre  <= match_bits;
+    if (take_col) begin
+      if (new_skips == 2'd0) new_skip_list[0+:COL_W] <= lowest_col;
+      else new_skip_list[COL_W+:COL_W] <= lowest_col;
     end
-    if (back_out) begin
-      retry_row  <= ev_row;
-      retry_bits <= ev_bits;
-    end
-    if (push) queue[queue_tail] <= {in_row, in_bits};
   end
+
+  // table contents, masked by entry_valid
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
+      always @(posedge clk) begin
+        entry_bits[g*COLS+:COLS] <= live_bits[g*COLS+:COLS] | ({COLS{merge_sel[g]}} & rec_cols);
+        if (create_sel[g]) entry_row[g*ROW_W+:ROW_W] <= rec_row;
+      end
+    end
+  endgenerate
 
 endmodule
