@@ -185,9 +185,104 @@ counted over the payload words from the first after the header. Both
 for the end of one slot and the start of the next.
 
 Responses are written with a fixed lag of two slots. The response of a shift is
-only stable a cycle after the shift, and two slots later the node's slot is at
-least eight cycles away, which leaves a registered compactor and a registered
-write.
+only stable a cycle after the shift. The first word of slot ``k + 2``, where
+the write-back value is taken, can come as few as seven words after the word
+that completes slot ``k`` (S = 128, W = 8, x = 25), which is five cycles after
+a shift that follows two steps. That still leaves a registered compactor and a
+registered write.
+
+Inside ``fr_node_ring`` a straddling slot is read through a window made of the
+top ``SLOT_W - 1`` bits of the previous payload word and the current word, so
+the end of one slot and the start of the next can share a word. Its write-back
+value is rotated into place once, in the slot's first word, and the part that
+belongs to the next word is held. The module has no clock gates, so that it can
+be proved on its own. Stimulus bits are registered in the completing word and
+the decompressor steps in the next cycle, or the next two. The phase shifter
+reads the stepped state, so the shift still comes one or two cycles after the
+completing word, and every clock-gate enable in the node is either a register
+or the payload decode of the input word ANDed with registers.
+
+A response waits in one of two entries chosen by a parity bit that turns at
+every slot of the node, counted across PATTERN and FLUSH packets and not
+restarted by a header, because slots ``k`` and ``k + 2`` of that count have
+the same parity. The per-packet slot index would not do, since with an odd N
+the first slot of the next packet has the parity of the last one. The entry is read when
+slot ``k + 2`` starts and refilled by that slot's own shift. The origin of a
+failing compare is not carried with the response. Its shift number is derived
+from the slot index ``k`` of the compare, as ``k - 2 - P``, or ``N - 2 + k - P``
+in the first two slots of a packet, and zero when P + C is 1. Its pattern
+number is the node's pattern count, to which each committed PATTERN or CLEAR
+is applied only after the next two slots, the last ones that can still compare
+a response of the earlier pattern. For example, with N = 1 the response of
+pattern 5 is compared in the single slot of pattern 7, and the count reads 5
+there because the commits of patterns 5 and 6 are still waiting. A committed
+CONFIG drops the waiting commits along with the count, so the first pattern
+after it is pattern 0.
+
+The per-core slot (``fr_node`` with ``fr_dcmp`` and ``fr_cmpt``) is counted by
+``make synth``. The rows below split it by function. They come from a
+partitioned synthesis of the same RTL, in which each function's cells are
+grouped by their source lines and mapped group by group with the same libraries,
+so their sums run a few percent above the flat totals. The first column is the
+design that parsed the CONFIG in place, the second the present one.
+
+.. list-table:: Per-core slot cells
+   :header-rows: 1
+
+   * - Function
+     - Before
+     - After
+   * - Ring stage (word decode, packet state, STATUS insert, register)
+     - 144
+     - 114
+   * - Position tracking (slot position, slot count, phase)
+     - 320
+     - 405
+   * - Slot extraction (alignment, held bits, stimulus registers)
+     - 284
+     - 364
+   * - Write-back (pending responses, rotation, region, held part)
+     - 292
+     - 411
+   * - Decompressor ring
+     - 110
+     - 109
+   * - Phase shifter
+     - 115
+     - 116
+   * - Masks
+     - 148
+     - 143
+   * - XOR tree
+     - 89
+     - 89
+   * - Compare
+     - 104
+     - 104
+   * - Status (pattern count, origin, sticky fail)
+     - 205
+     - 216
+   * - Configuration (word index, CONFIG and geometry registers)
+     - 324
+     - 204
+   * - Clock gates
+     - 22
+     - 22
+   * - Sum of the rows
+     - 2,157
+     - 2,297
+   * - ``make synth`` total
+     - 2,086
+     - 2,170
+
+The slot is above its budget of 1,200 cells. Most of its cells sit in the
+bit-granular slot logic (position tracking, extraction and write-back), where
+every word-wide selection costs about two cells per bit, because the library
+set has no two-input multiplexer and registers with a hold need one. Taking
+the geometry from the head removed the adders and comparators across CONFIG
+words, but a slot engine that must accept any stride of a word or more, and a
+word that ends one slot and starts the next, costs more than the one it
+replaced.
 
 The head keeps the last accepted configuration and goes unconfigured on any
 event that could have lost a CONFIG, including every header CRC failure,
@@ -206,9 +301,13 @@ and column ranges are the maxima over its memories, taken separately, and each
 collar clips.
 
 The BIRA engine keeps only the row match and bitmap merge in its one-cycle
-loop. Must-repair decisions land a few cycles later and clear the table and
-every stage in flight, which is why the table can briefly hold up to three
-rows beyond its four entries.
+loop. The must-repair rules act one record late: while a record merges, the
+round for it decides on the table as the previous record left it, and the
+decision is registered and applied in the next cycle, masked into every read
+of the table until then. That is why the table has one overflow entry beyond
+its four, and why there is no queue of fails to merge again. Each engine is
+sized by the widest and tallest memories of its own group, and the final
+six-order allocation runs in a few dozen cycles after the step ends.
 
 The fuse controller owns the repair image and is the only driver of the repair
 chain. Records are compressed with skip counts; each carries a CRC-16 that
@@ -230,7 +329,8 @@ Budgets
      - every path at most about one 32-bit add or eight XOR levels
    * - Per-core slot
      - node, decompressor and compactor in 1,200 cells or fewer
-     - no frame buffers, lag of two entries, masks as the only wide state
+     - not met (2,170 cells); the geometry comes from the head, but the
+       bit-granular slot logic holds about 1,200 cells alone
    * - Collar, 1,024 x 64, 2R2C
      - 650 cells or fewer
      - no parallel repair load, no address pipeline, fail reduce at the group
@@ -242,4 +342,4 @@ Budgets
      - 8 injectors, warm-up of 6 slots
    * - BIRA
      - never optimistic, 99 percent agreement on 2,000 maps
-     - exact six-order search, table overflow the only loss
+     - exact six-order search, an overflow rule, table overflow the only loss

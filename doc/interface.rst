@@ -364,8 +364,11 @@ carry payload is then F / 128, set by the shift rate of the cores.
 Decompressor
 ~~~~~~~~~~~~
 
-Each node has a 48-bit ring register ``s``, reset to zero at the header of
-every PATTERN. One step takes up to 8 input bits ``u[0..7]``:
+Each node has a 48-bit ring register ``s``. The first step of every PATTERN
+starts from zero, and every step of the slots before it, the second step of a
+two-step slot in the last payload word included, completes first, however
+closely the next header follows the trailer. One step takes up to 8 input bits
+``u[0..7]``:
 
 * ``n[0] = s[47]`` and ``n[i] = s[i-1] ^ (FB[i] & s[47])`` for ``i`` from 1 to
   47, with ``FB = FR_DCMP_FEEDBACK``.
@@ -409,8 +412,8 @@ The response of a shift is these O bits. It is written, with a lag of D = 2
 slots of the same node, into the node's slot ``k + D`` when the shift was in
 slot ``k``: response bit ``o`` goes to slot bit ``o`` and the other slot bits
 become zero. Slots are counted continuously over consecutive PATTERN and FLUSH
-packets, so the responses of a pattern's last shifts can land in the first
-slots of the next PATTERN or of a FLUSH. A slot with no pending response is
+packets, so the responses of a pattern's last shifts land in the first slots
+of a later PATTERN or of a FLUSH. With N = 1 that is the PATTERN after next. A slot with no pending response is
 returned as all zeros; every slot of every enabled node is overwritten on the
 way back. Padding bits return as zero.
 
@@ -784,53 +787,108 @@ BIRA
 
 Each group has one BIRA engine, which analyzes the memory under test of its
 group in each step. It takes one fail record per cycle and never stalls. The
-reference is the algorithm below applied one fail at a time, and the engine's
-final status and repair equal the reference's for every fail sequence.
-
-State at step start: spare row ``s`` is in use for row ``r`` if its entry is
-valid in the current repair, else free; the old column skips are those of the
-current repair; there are no new skips; the failing-row table (up to 4
-entries, each a row and a physical column bitmap, kept in insertion order) is
-empty. Free spare columns are 2 minus the old and new skips.
-
-For each fail record (row ``r``, logical failing bits, spare hit):
-
-1. Map each failing bit through the current repair's column shift to its
-   physical column, and drop the columns that are new skips.
-2. If the hit names spare ``s``, mark spare ``s`` bad. Row ``r`` stays mapped
-   to it but the row now needs new coverage.
-3. Drop the record if row ``r`` has a new spare row or no column is left.
-4. Merge the columns into the table entry of row ``r``, or add an entry. The
-   table may hold a fifth row only until step 5 ends.
-5. Apply the must-repair rules until none applies, counting a fifth row like
-   the others. If a fifth row is still there afterwards, the memory is
-   unrepairable. A row with more failing
-   columns than free spare columns takes a free good spare row (it is removed
-   from the table); if there is none the memory is unrepairable. A column
-   failing in more table rows than there are free good spare rows takes a free
-   spare column (it is cleared from every entry, and empty entries are
-   removed); if there is none the memory is unrepairable. Each round first
-   gives every over-limit row, in table order, the lowest free good spare row,
-   and only if there is none takes the lowest over-limit column; rounds repeat
-   until one allocates nothing.
+reference is the algorithm below, applied one fail record at a time, and the
+engine's status and repair equal the reference's for every sequence of fail
+records, whatever the idle cycles between them. The algorithm's must-repair
+rules act one record late. This lets the engine decide on a registered copy of
+its counts while the next record merges.
 
 Fail records count from the cycle of ``mb_step_start`` through the cycle of
-``mb_step_end``. At step end the remaining entries are covered by trying the
-orders RRCC, RCRC,
-RCCR, CRRC, CRCR and CCRR in turn, each letter dropped where no free good spare
-of that kind is left. An order is applied greedily: each letter covers the
-first entry in table order that still has an uncovered column, with its row
-(R) or with its lowest uncovered column (C). The first order that covers every
-entry gives the allocation; if none does, the memory is unrepairable. Without
-row repair only the columns are tried.
+``mb_step_end``. A group with no memory in the step takes no records and
+returns UNTESTED with its old repair. A record carries a row ``r``, the logical
+failing bits (bits at or above the memory's width are never set) and the spare
+hit. Columns are physical: logical bit ``i`` is in the physical column given by
+the current repair's column shift (see Collar). Because that mapping is
+increasing, "lowest column" means the same in logical and physical order.
+
+State at step start: spare row ``s`` is in use for its row if its entry is
+valid in the current repair, else free, and it is not bad. The old column skips
+are those of the current repair, and there are no new skips or new spare rows.
+The failing-row table is empty. A table entry is a row and its set of failing
+columns, and the entries are kept in table order, the order in which they were
+added. Free spare columns are 2 minus the old and new skips. Free good spare
+rows are those that are free, not bad and not yet given a new row. Without row
+repair there are no free good spare rows, the row entries of the current repair
+are ignored, and spare hits are ignored.
+
+A decision round looks at the table and spares as they stand and decides one
+of the following, checked in this order:
+
+1. Row rule. Every entry with more columns than there are free spare columns
+   takes a spare row. If there are more such entries than free good spare
+   rows, the memory is unrepairable. Otherwise they take the free good spare
+   rows in table order, each the lowest one left.
+2. Column rule. The lowest column that fails in more entries than there are
+   free good spare rows takes a free spare column. If no spare column is free,
+   the memory is unrepairable.
+3. Overflow rule. If the table holds four or more entries and a spare column
+   is free, the lowest column that fails in two or more entries takes a spare
+   column.
+4. If the table holds five entries, the memory is unrepairable.
+5. Otherwise the round decides nothing.
+
+Applying a decision removes from the table every entry whose row took a spare
+row, clears a column that took a spare column from every entry, and removes the
+entries that are left empty. The round itself changes nothing until it is
+applied.
+
+For each fail record, in order:
+
+1. Run a decision round (on the table and spares left by the previous record).
+2. If the hit names spare row ``s`` (1 for spare 0, 2 for spare 1), mark spare
+   ``s`` bad. Row ``r`` stays mapped to it but now needs new coverage.
+3. Map the failing bits to physical columns and drop the new skips, counting
+   only skips that were given before step 1. Skip to step 5 if row ``r`` was
+   given a new spare row before step 1, or if no column is left.
+4. If the table has an entry for row ``r``, add the columns to it. Otherwise,
+   if the table holds fewer than five entries, add an entry for row ``r`` at the
+   end of table order. Otherwise (five entries) the record is dropped if the
+   decision of step 1 gives a spare column to a column that is the record's
+   only column, and the memory is unrepairable if not.
+5. Apply the decision of step 1.
+
+Once the memory is unrepairable, later records change nothing. After the
+record of ``mb_step_end``, decision rounds with no record follow, each applied
+before the next, until a round decides nothing. The table then holds at most
+four entries, each with at most two columns.
+
+The final allocation covers those entries. It tries the orders RRCC, RCRC,
+RCCR, CRRC, CRCR and CCRR in turn. Each letter is dropped where no free good
+spare of its kind is left, counting the letters already taken in the order.
+An order is applied greedily: each letter covers the first entry in table order
+that still has an uncovered column, either with its row (R) or with its lowest
+uncovered column (C). The first order that covers every entry gives the
+allocation, and an R letter takes the lowest free good spare row. If no order
+covers every entry, the memory is unrepairable. Without row repair only the
+columns are tried.
 
 The new repair keeps the old skips and adds the new ones, sorted so that ``c0
 < c1``. A spare row given a new row gets an entry for it. A bad spare row whose
-row has been given the other spare row loses its entry; otherwise it keeps it.
-An R letter takes the lowest free good spare row. The status is UNREPAIRABLE
-(the engine returns the old repair and the image keeps it), REPAIRED when the
-new repair differs from the old one, and CLEAN otherwise. A memory with no
-fail records is CLEAN and returns its old repair unchanged.
+row has been given the other spare row loses its entry, and otherwise it keeps
+it. The status is UNREPAIRABLE (the engine returns the old repair and the
+image keeps it), REPAIRED when the new repair differs from the old one, and
+CLEAN otherwise. A memory with no fail records is CLEAN and returns its old
+repair unchanged.
+
+The engine raises ``br_done`` for one cycle with the status, repair and changed
+bit at most 64 cycles after ``mb_step_end``, and before the next
+``mb_step_start``. Each round after the last record takes one cycle (at most
+five rounds). The engine then lists the remaining columns in one cycle per
+column plus one (at most nine), runs the final allocation in one cycle per
+letter plus one per order (at most 31) and builds the result in 3 cycles.
+
+As an example, take a fresh memory whose map has column 5 failing in rows 10
+and 11, column 9 failing in rows 20 and 21, and one cell in row 30, column 2,
+with the records in that order and two free spare rows. After rows 10, 11 and
+20 the table holds three entries and no rule applies. The round of the record
+for row 21 sees three entries and decides nothing, so row 21 is added as the
+fourth entry. The round of the record for row 30 sees four entries, and the
+overflow rule gives column 5 a spare column. Row 30 is added as the fifth entry,
+and applying the decision removes rows 10 and 11. The rounds after step end
+see three entries and decide nothing. The final allocation tries RRCC first,
+which covers rows 20 and 21 with the spare rows and column 2 with the second
+spare column. The new repair skips columns 2 and 5 and gives spare rows 0 and
+1 to rows 20 and 21.
 
 Fuse record
 ~~~~~~~~~~~

@@ -13,6 +13,7 @@ rtl/scan/fr_host_cfg.v
 rtl/scan/fr_host_tail.v
 rtl/scan/fr_host_status.v
 rtl/scan/fr_node.v
+rtl/scan/fr_node_ring.v
 rtl/scan/fr_dcmp.v
 rtl/scan/fr_cmpt.v
 rtl/scan/fr_cap.v

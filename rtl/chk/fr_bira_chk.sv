@@ -45,9 +45,11 @@ module fr_bira_chk #(
   localparam [1:0] REPAIRED = 2'd2;
 
   // State before the first reset is random, so nothing is checked until then.
+  // A reset that is already low at the start has no falling edge, so a clock
+  // edge in reset arms the checks too.
   reg reset_seen;
   initial reset_seen = 1'b0;
-  always @(negedge rst_n) reset_seen <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
 
   // table entries
   genvar i;

@@ -1,5 +1,7 @@
 // Bound checks for the packet bus head and tail
-module fr_host_chk (
+module fr_host_chk #(
+    parameter int NUM_NODES = 16
+) (
     input logic clk,
     input logic rst_n,
     input logic in_ready,
@@ -8,6 +10,7 @@ module fr_host_chk (
     input logic rh_sop,
     input logic rh_eop,
     input logic rh_commit,
+    input logic [31:0] rh_data,
     input logic cap_start,
     input logic cap_done,
     input logic host_quiet,
@@ -23,14 +26,19 @@ module fr_host_chk (
     input logic clear_counters,
     input logic host_apply,
     input logic clear_action,
-    input logic [2:0] fifo_count_q,
+    input logic [1:0] fifo_count_q,
     input logic in_word_valid_q,
     input logic fifo_pop,
-    input logic [5:0] inflight_count_q,
+    input logic inflight_empty,
     input logic trailer_emit,
     input logic trailer_out,
-    input logic [2:0] tail_queue_count,
-    input logic [1:0] tail_queue_pushes
+    input logic [16:0] geo_frames_q,
+    input logic tail_push,
+    input logic tail_sop,
+    input logic tail_eop,
+    input logic [15:0] tail_length,
+    input logic tail_skid_valid,
+    input logic tail_push_second
 );
 
   `include "fr_pkt.vh"
@@ -38,15 +46,17 @@ module fr_host_chk (
 
   localparam int SPACING = FR_SHIFT_SPACING;
   localparam int CAUSES = FR_DROP_CAUSES;
-  localparam logic [2:0] IN_DEPTH = 3'd4;
-  localparam logic [5:0] INFLIGHT_DEPTH = 6'd32;
-  localparam logic [3:0] QUEUE_DEPTH = 4'd4;
+  localparam int FRAME_WORDS = FR_PACE_BITS / FR_WORD_W;
+  localparam logic [1:0] IN_DEPTH = 2'd3;
   localparam logic [3:0] LAST_STATE = 4'd9;
+  localparam logic [15:0] RING_CONFIG_WORDS = 16'(1 + 2 * NUM_NODES);
 
-  // The flops are random until the first reset, so checking starts there.
+  // The flops are random until the first reset, so checking starts there. A
+  // reset that is already low when the simulation starts has no falling edge,
+  // so a clock edge in reset arms the checks too.
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_q = 1'b0;
-  always @(negedge rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen_q <= 1'b1;
   /* verilator lint_on PROCASSINIT */
   wire  checking = rst_n && reset_seen_q;
 
@@ -70,6 +80,52 @@ module fr_host_chk (
   a_commit_on_eop :
   assert property (@(posedge clk) disable iff (!checking) rh_commit |-> rh_eop);
 
+  // ring-side CONFIG: word count, common word, zero geometry of disabled nodes
+  logic ring_config_q;
+  logic [15:0] ring_words_q;
+  logic pad_enabled_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_config_q <= 1'b0;
+      ring_words_q  <= '0;
+      pad_enabled_q <= 1'b0;
+    end else if (rh_valid && rh_sop) begin
+      ring_config_q <= (rh_data[FR_HDR_OP_LSB+:FR_HDR_OP_W] == FR_OP_CONFIG);
+      ring_words_q  <= '0;
+    end else if (rh_valid && !rh_eop) begin
+      ring_words_q <= ring_words_q + 16'd1;
+      if (ring_words_q[0]) pad_enabled_q <= rh_data[FR_CFG_EN];
+    end
+  end
+
+  wire ring_config_word = rh_valid && !rh_sop && !rh_eop && ring_config_q;
+
+  a_config_ring_length :
+  assert property (@(posedge clk) disable iff (!checking)
+      rh_valid && rh_eop && ring_config_q |-> ring_words_q == RING_CONFIG_WORDS);
+
+  a_config_ring_no_overrun :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_config_word |-> ring_words_q < RING_CONFIG_WORDS);
+
+  a_config_common_word :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_config_word && (ring_words_q == 16'd0) |->
+      rh_data[FR_RCFG_N_LSB+:FR_RCFG_N_W] == geo_frames_q && rh_data[31:FR_RCFG_SB_LSB+FR_RCFG_SB_W] == '0);
+
+  a_config_reserved_zero :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_config_word && ring_words_q[0] |-> rh_data[FR_CFG_RSVD_LSB+:FR_CFG_RSVD_W] == '0);
+
+  a_config_disabled_geometry :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_config_word && (ring_words_q != 16'd0) && !ring_words_q[0] && !pad_enabled_q |-> rh_data == '0);
+
+  a_config_enabled_span :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_config_word && (ring_words_q != 16'd0) && !ring_words_q[0] && pad_enabled_q |->
+      rh_data[FR_GEO_SPAN_LSB+:FR_GEO_SPAN_W] != '0);
+
   // pads in reset, sampled once the reset has been low for a whole cycle
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n [* 2] |-> !in_ready && !out_valid);
@@ -77,7 +133,7 @@ module fr_host_chk (
   // paced frames, each word position of a frame on its own
   genvar w;
   generate
-    for (w = 0; w < 4; w = w + 1) begin : g_pace
+    for (w = 0; w < FRAME_WORDS; w = w + 1) begin : g_pace
       wire word_out = pack_emit && (frame_word == w);
       a_frame_spacing :
       assert property (@(posedge clk) disable iff (!checking) word_out |=> !word_out [* (SPACING - 1)]);
@@ -128,43 +184,72 @@ module fr_host_chk (
       seg_host_rd[FR_HOST_HOLD] == hold_armed_q &&
       seg_host_rd[FR_HOST_DROP_LSB-1:0] == '0 && seg_host_rd[63:FR_HOST_HOLD+1] == '0);
 
-  // queues
+  // input queue and packets in flight
   a_state_legal :
   assert property (@(posedge clk) disable iff (!checking) state_q <= LAST_STATE);
 
-  a_in_fifo_bound :
-  assert property (@(posedge clk) disable iff (!checking) fifo_count_q <= IN_DEPTH);
-
   a_in_fifo_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!checking) fifo_pop |-> fifo_count_q != 3'd0);
+  assert property (@(posedge clk) disable iff (!checking) fifo_pop |-> fifo_count_q != 2'd0);
 
   a_in_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!checking)
       in_word_valid_q && (fifo_count_q == IN_DEPTH) |-> fifo_pop);
 
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!checking)
-      trailer_emit && !trailer_out |-> inflight_count_q < INFLIGHT_DEPTH);
+  a_inflight_out_nonempty :
+  assert property (@(posedge clk) disable iff (!checking) trailer_out |-> !inflight_empty);
 
-  a_inflight_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!checking) trailer_out |-> inflight_count_q != 6'd0);
+  // Every packet leaves the tail with the length in its header, which is the
+  // pad length in both directions.
+  logic out_open_q;
+  logic [15:0] out_length_q;
+  logic [15:0] out_words_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open_q   <= 1'b0;
+      out_length_q <= '0;
+      out_words_q  <= '0;
+    end else if (tail_push && tail_sop) begin
+      out_open_q   <= 1'b1;
+      out_length_q <= tail_length;
+      out_words_q  <= '0;
+    end else if (tail_push && tail_eop) begin
+      out_open_q <= 1'b0;
+    end else if (tail_push) begin
+      out_words_q <= out_words_q + 16'd1;
+    end
+  end
 
-  a_tail_queue_bound :
+  a_out_header_when_closed :
+  assert property (@(posedge clk) disable iff (!checking) tail_push && tail_sop |-> !out_open_q);
+
+  a_out_payload_in_packet :
   assert property (@(posedge clk) disable iff (!checking)
-      {1'b0, tail_queue_count} + {2'b00, tail_queue_pushes} <= QUEUE_DEPTH + {3'b000, (tail_queue_count != 3'd0)});
+      tail_push && !tail_sop |-> out_open_q && (tail_eop || (out_words_q < out_length_q)));
+
+  a_tail_skid_room :
+  assert property (@(posedge clk) disable iff (!checking) tail_skid_valid |-> !tail_push_second);
+
+  a_out_pad_length :
+  assert property (@(posedge clk) disable iff (!checking)
+      tail_push && tail_eop |-> out_words_q == out_length_q);
 
 endmodule
 
-bind fr_host fr_host_chk u_chk (
+bind fr_host fr_host_chk #(
+    .NUM_NODES(NUM_NODES)
+) u_chk (
     .*,
-    .clear_action     (u_status.host_action_q[FR_HOST_CLEAR_COUNTERS]),
-    .host_apply       (u_status.host_apply),
-    .inflight_count_q (u_status.inflight_count_q),
-    .pack_emit        (u_pack.pack_emit),
-    .frame_word       (u_pack.frame_word_q),
-    .fifo_count_q     (u_in.fifo_count_q),
-    .in_word_valid_q  (u_in.in_word_valid_q),
-    .fifo_pop         (u_in.queue_pop),
-    .tail_queue_count (u_tail.queue_count_q),
-    .tail_queue_pushes(u_tail.queue_pushes)
+    .clear_action    (u_status.host_action_q[FR_HOST_CLEAR_COUNTERS]),
+    .host_apply      (u_status.host_apply),
+    .pack_emit       (u_pack.pack_emit),
+    .frame_word      (u_pack.frame_word_q),
+    .fifo_count_q    (u_in.fifo_count_q),
+    .in_word_valid_q (u_in.in_word_valid_q),
+    .fifo_pop        (u_in.queue_pop),
+    .tail_push       (u_tail.out_load),
+    .tail_sop        (u_tail.load_header),
+    .tail_eop        (u_tail.load_trailer),
+    .tail_length     (u_tail.load_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]),
+    .tail_skid_valid (u_tail.skid_valid_q),
+    .tail_push_second(u_tail.push_second)
 );

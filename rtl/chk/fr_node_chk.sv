@@ -1,32 +1,31 @@
 // Assertions of the scan node
 module fr_node_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       core_shift,
-    input logic       ri_valid,
-    input logic       word_header,
-    input logic       word_payload,
-    input logic       header_config,
-    input logic       trailer_abort,
-    input logic       live_q,
-    input logic       slot_start,
-    input logic       slot_finish,
-    input logic       slot_straddles,
-    input logic       straddle_q,
-    input logic [4:0] skip_q,
-    input logic [4:0] offset_q,
-    input logic [4:0] width_q,
-    input logic [8:0] prefix_q,
-    input logic [9:0] stride,
-    input logic       slot_go_q,
-    input logic       go_shift,
-    input logic       pkt_discard_q,
-    input logic [1:0] pend_valid_q,
-    input logic       mask_all_q,
-    input logic       mask_none_q
+    input logic        clk,
+    input logic        rst_n,
+    input logic        core_shift,
+    input logic        word_header,
+    input logic        word_payload,
+    input logic        word_trailer,
+    input logic        trailer_commit,
+    input logic        pkt_clear_q,
+    input logic        pkt_pattern_q,
+    input logic        slot_live,
+    input logic [16:0] slot_count,
+    input logic        slot_start,
+    input logic        slot_done,
+    input logic [16:0] slot_index,
+    input logic        slot_shift,
+    input logic [ 4:0] width_q,
+    input logic [ 4:0] prefix_words_q,
+    input logic [ 4:0] prefix_bits_q,
+    input logic [ 4:0] stride_words_q,
+    input logic [ 4:0] stride_bits_q,
+    input logic        consume,
+    input logic [ 7:0] wb_response,
+    input logic        mask_all_q,
+    input logic        mask_none_q,
+    input logic        node_fail
 );
-
-  localparam int LAG = 2;
 
   // Random initial state can present a clock edge before the first reset,
   // so the properties only run once a reset has been seen.
@@ -38,60 +37,73 @@ module fr_node_chk (
     if (!rst_n) armed <= 1'b1;
   end
 
-  // stream position of the next slot, kept apart from the node's arithmetic
+  // slot positions from the geometry, kept apart from the slot engine
+  logic        live;
+  logic [16:0] count;
+  logic [16:0] done_count;
   logic [21:0] words_seen;
-  logic [21:0] expected_bit;
-  logic [ 2:0] pending;
+  logic [21:0] next_bit;
+  logic        open;
+  logic [21:0] open_bit;
+  wire  [21:0] stride = {12'd0, stride_words_q, stride_bits_q};
+  wire  [21:0] done_bit = open ? open_bit : next_bit;
+  wire  [21:0] done_end = done_bit + 22'(width_q) - 22'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      words_seen   <= '0;
-      expected_bit <= '0;
+      live <= 1'b0;
+      open <= 1'b0;
     end else if (word_header) begin
-      words_seen   <= '0;
-      expected_bit <= 22'(prefix_q);
+      live <= slot_live;
+      count <= slot_count;
+      done_count <= '0;
+      words_seen <= '0;
+      next_bit <= {12'd0, prefix_words_q, prefix_bits_q};
+      open <= 1'b0;
     end else if (word_payload) begin
       words_seen <= words_seen + 1'b1;
-      if (slot_start) expected_bit <= expected_bit + 22'(stride);
+      if (slot_start) next_bit <= next_bit + stride;
+      if (slot_done) done_count <= done_count + 1'b1;
+      if (slot_start && !(slot_done && !open)) begin
+        open <= 1'b1;
+        open_bit <= next_bit;
+      end else if (slot_done) begin
+        open <= 1'b0;
+      end
     end
-  end
-
-  // responses owed: pushed with a shift and not yet written back
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pending <= '0;
-    else if (header_config | trailer_abort) pending <= '0;
-    else if (slot_go_q) pending <= pending + 3'(go_shift & !pkt_discard_q) - 3'(pend_valid_q[1]);
   end
 
   a_shift_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) core_shift |=> !core_shift [* 3]);
 
-  a_offset_tracks_stream :
+  a_slot_in_payload :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      slot_start |-> {words_seen[16:0], offset_q} == expected_bit);
+      (slot_start || slot_done) |-> word_payload && live);
 
-  a_one_slot_per_word :
+  a_slot_start_word :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      slot_finish |-> !(live_q && skip_q == 5'd0 && offset_q + width_q <= 6'd32));
+      slot_start |-> words_seen == next_bit >> 5);
 
-  a_straddle_needed :
+  a_slot_done_word :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      straddle_q |-> ({1'b0, offset_q} + {1'b0, width_q} > 6'd32) && offset_q >= 5'd17);
+      slot_done |-> words_seen == done_end >> 5 && slot_index == done_count);
 
-  a_straddle_entered :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) slot_start |=> straddle_q == $past(
-      slot_straddles
-  ));
-
-  a_pending_bound :
+  a_slot_count :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      pending <= 3'(LAG) && pending == 3'(pend_valid_q[0]) + 3'(pend_valid_q[1]));
+      word_trailer && live |-> done_count == count && !open);
+
+  a_shift_in_pattern :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) slot_shift |-> pkt_pattern_q);
+
+  a_response_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) wb_response != 8'd0 |-> consume);
 
   a_mask_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
 
-  a_payload_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (slot_start | slot_finish) |-> ri_valid);
+  a_fail_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      node_fail && !(trailer_commit && pkt_clear_q) |=> node_fail);
 
 endmodule
 
@@ -99,25 +111,26 @@ bind fr_node fr_node_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .core_shift    (core_shift),
-    .ri_valid      (ri_valid),
     .word_header   (word_header),
     .word_payload  (word_payload),
-    .header_config (header_config),
-    .trailer_abort (trailer_abort),
-    .live_q        (live_q),
+    .word_trailer  (word_trailer),
+    .trailer_commit(trailer_commit),
+    .pkt_clear_q   (pkt_clear_q),
+    .pkt_pattern_q (pkt_pattern_q),
+    .slot_live     (slot_live),
+    .slot_count    (slot_count),
     .slot_start    (slot_start),
-    .slot_finish   (slot_finish),
-    .slot_straddles(slot_straddles),
-    .straddle_q    (straddle_q),
-    .skip_q        (skip_q),
-    .offset_q      (offset_q),
+    .slot_done     (slot_done),
+    .slot_index    (slot_index),
+    .slot_shift    (slot_shift),
     .width_q       (width_q),
-    .prefix_q      (prefix_q),
-    .stride        (stride),
-    .slot_go_q     (slot_go_q),
-    .go_shift      (go_shift),
-    .pkt_discard_q (pkt_discard_q),
-    .pend_valid_q  (pend_valid_q),
+    .prefix_words_q(prefix_words_q),
+    .prefix_bits_q (prefix_bits_q),
+    .stride_words_q(stride_words_q),
+    .stride_bits_q (stride_bits_q),
+    .consume       (consume),
+    .wb_response   (wb_response),
     .mask_all_q    (mask_all_q),
-    .mask_none_q   (mask_none_q)
+    .mask_none_q   (mask_none_q),
+    .node_fail     (node_fail)
 );

@@ -2,8 +2,9 @@
 //
 // A 48-bit ring generator takes up to eight injected bits per step and a
 // phase shifter of three-input XORs expands the ring state to the 64 chain
-// inputs. The ring is cleared at every PATTERN header; the last shift of the
-// previous pattern can fall in that same cycle and still reads the old state.
+// inputs. The phase shifter reads the stepped state, so the chains see a step
+// in the cycle it is taken and the step enable can come from a register. The
+// node clears the ring once per PATTERN, in a cycle without a step.
 module fr_dcmp (
     clk,
     restart,
@@ -58,9 +59,9 @@ module fr_dcmp (
   // phase shifter
   always @(*) begin
     for (c = 0; c < FR_CHAINS; c = c + 1) begin
-      spread[c] = ring_q[FR_DCMP_PS_TAPS[TAP_W*c+:SITE_W]]
-                ^ ring_q[FR_DCMP_PS_TAPS[TAP_W*c+SITE_W+:SITE_W]]
-                ^ ring_q[FR_DCMP_PS_TAPS[TAP_W*c+2*SITE_W+:SITE_W]];
+      spread[c] = ring_d[FR_DCMP_PS_TAPS[TAP_W*c+:SITE_W]]
+                ^ ring_d[FR_DCMP_PS_TAPS[TAP_W*c+SITE_W+:SITE_W]]
+                ^ ring_d[FR_DCMP_PS_TAPS[TAP_W*c+2*SITE_W+:SITE_W]];
     end
   end
 

@@ -1,11 +1,12 @@
 // Packet bus head and tail.
 // The head takes pad words through a short queue and decides on one word per
 // cycle: headers are checked and either accepted, skipped by length or dropped
-// into a word-by-word hunt, CONFIG is stored whole and checked before it is
-// forwarded, and other packets are cut through with COMMIT set on the trailer
-// only when the CRC-16 matches. Frames below FR_PACE_BITS are repacked one per
-// ring word group and paced, and the tail packs them back and rebuilds the
-// trailer.
+// into a word-by-word hunt, and packets other than CONFIG are cut through with
+// COMMIT set on the trailer only when the CRC-16 matches. A CONFIG is stored
+// whole and checked, and then sent on the ring with the common word and one
+// geometry word per node that the nodes load as they pass. Frames below
+// FR_PACE_BITS are repacked one per ring word group and paced, and the tail
+// packs them back and rebuilds the trailer.
 module fr_host (
     clk,
     rst_n,
@@ -84,16 +85,20 @@ module fr_host (
   localparam ENABLED_W = FR_NODE_IDX_W + 1;
   localparam FLUSH_LEN_W = 6;
   localparam HOLD_W = 8;
-  localparam FRAME_LEFT_W = 7;
-  localparam CHECK_WAIT = 3;
-  localparam FWD_W = FR_NODE_IDX_W + 1;
-  localparam CFG_INDEX_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
+  localparam FRAME_LEFT_W = $clog2(FR_PACE_BITS);
   localparam integer NODE_COUNT = NUM_NODES;
   localparam [FR_HDR_LEN_W-1:0] NODE_WORDS = NODE_COUNT[FR_HDR_LEN_W-1:0];
-  localparam integer FWD_LAST = NUM_NODES + 1;
-  localparam [FWD_W-1:0] FWD_TRAILER = FWD_LAST[FWD_W-1:0];
   localparam [FRAMES_W-1:0] FLUSH_FRAMES = FR_LAG;
-  localparam [1:0] CHECK_RELOAD = CHECK_WAIT;
+  localparam [FR_WORD_BITS_W-1:0] LAG = FR_LAG;
+
+  // ring-side CONFIG: header, common word, a pad word and a geometry word per
+  // node position, trailer
+  localparam integer FWD_LAST = 2 * NUM_NODES + 2;
+  localparam FWD_W = $clog2(FWD_LAST + 1);
+  localparam [FWD_W-1:0] FWD_COMMON = 1;
+  localparam [FWD_W-1:0] FWD_TRAILER = FWD_LAST[FWD_W-1:0];
+  localparam STORE_W = FR_WORD_W - FR_CFG_RSVD_W;
+  localparam PREFIX_W = FR_FRAME_W_W;
 
   // head states
   localparam STATE_W = 4;
@@ -108,6 +113,27 @@ module fr_host (
   localparam [STATE_W-1:0] ST_CFG_CHECK = 4'd8;
   localparam [STATE_W-1:0] ST_CFG_FWD = 4'd9;
 
+  // An accepted CONFIG header has one value only, so it is not stored.
+  function [FR_WORD_W-1:0] config_header;
+    input [FR_HDR_LEN_W-1:0] nodes;
+    reg [FR_WORD_W-FR_HDR_LEN_LSB-1:0] fields;
+    reg [FR_HDR_CRC_W-1:0] state;
+    reg feedback;
+    integer i;
+    begin
+      fields = {(FR_WORD_W - FR_HDR_LEN_LSB) {1'b0}};
+      fields[FR_HDR_OP_LSB-FR_HDR_LEN_LSB+:FR_HDR_OP_W] = FR_OP_CONFIG;
+      fields[0+:FR_HDR_LEN_W] = nodes;
+      state = FR_CRC8_INIT;
+      for (i = FR_WORD_W - FR_HDR_LEN_LSB - 1; i >= 0; i = i - 1) begin
+        feedback = state[FR_HDR_CRC_W-1] ^ fields[i];
+        state = {state[FR_HDR_CRC_W-2:0], 1'b0} ^ (feedback ? FR_CRC8_POLY : {FR_HDR_CRC_W{1'b0}});
+      end
+      config_header = {fields, state};
+    end
+  endfunction
+
+  localparam [FR_WORD_W-1:0] CONFIG_HEADER = config_header(NODE_WORDS);
 
   // geometry in use
   reg [FR_FRAME_W_W-1:0] geo_bits_q;
@@ -166,10 +192,10 @@ module fr_host (
 
   wire word_take;
 
-  // The length check uses the geometry at load time, so no word is loaded
-  // between a CONFIG trailer and the decision on that CONFIG.
-  wire word_block = (state_q == ST_CFG_CHECK) || ((state_q == ST_CFG_TRAILER) && word_valid_q);
-  wire word_load = queue_valid && (!word_valid_q || word_take) && !word_block;
+  // A CONFIG trailer stays in this register until the CONFIG has been
+  // decided and forwarded, so the next header is length-checked against the
+  // geometry that CONFIG leaves.
+  wire word_load = queue_valid && (!word_valid_q || word_take);
   assign queue_pop = word_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,26 +236,22 @@ module fr_host (
   reg [FR_HDR_LEN_W-1:0] words_left_q;
   reg [FR_HDR_OP_W-1:0] packet_opcode_q;
   reg packet_capture_q;
+  reg [FR_WORD_BITS_W-1:0] packet_tail_q;
   reg [FR_HDR_LEN_W-1:0] ring_index_q;
   reg hold_index_q;
-  reg [1:0] check_wait_q;
   reg [FWD_W-1:0] fwd_step_q;
   reg [FR_TRL_CRC_W-1:0] crc_q;
   reg cfg_crc_ok_q;
-  reg [FR_WORD_W-1:0] cfg_header_q;
-  reg [FR_WORD_W-1:0] cfg_trailer_q;
-  reg [FR_WORD_W-1:0] cfg_words_q[0:NUM_NODES-1];
-  reg cfg_store_valid_q;
-  reg [FR_WORD_W-1:0] cfg_store_word_q;
-  reg [CFG_INDEX_W-1:0] cfg_store_index_q;
-  reg [CFG_INDEX_W-1:0] cfg_read_index_q;
+  reg [STORE_W-1:0] cfg_store_q[0:NUM_NODES-1];
+  reg [PREFIX_W-1:0] fwd_prefix_q;
+  reg [FR_GEO_RANK_W-1:0] fwd_rank_q;
   wire trailer_out;
   wire host_pending;
   wire host_force_unconfigured;
   wire inflight_empty;
   wire drop_advance;
-  wire trailer_resync;
-  wire trailer_unconfigured;
+  wire resync_d;
+  wire unconfigured_d;
 
   wire packet_is_pattern = (packet_opcode_q == FR_OP_PATTERN);
   wire packet_is_framed = (packet_opcode_q == FR_OP_MASK) || packet_is_pattern ||
@@ -238,8 +260,15 @@ module fr_host (
   wire [FR_HDR_LEN_W-1:0] words_left_dec = words_left_q - 1'b1;
   wire words_last = (words_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
   wire crc_match = (crc_q == word_data_q[FR_TRL_CRC_LSB+:FR_TRL_CRC_W]);
-  wire hold_hit = hold_armed_q && packet_is_pattern && hold_index_q;
+  // The release ends the hold in its own cycle.
+  wire hold_hit = hold_armed_q && !cap_done && packet_is_pattern && hold_index_q;
   wire hold_next = (ring_index_q + 1'b1 == {{(FR_HDR_LEN_W - HOLD_W) {1'b0}}, geo_hold_word_q});
+
+  // The bits after the last frame in the last word of a streamed PATTERN or
+  // FLUSH are padding, which is returned as zero, so it is cleared here.
+  wire [FR_WORD_BITS_W-1:0] flush_tail = geo_bits_q[FR_WORD_BITS_W-1:0] * LAG;
+  wire [FR_WORD_W-1:0] tail_mask = (words_last && (packet_tail_q != {FR_WORD_BITS_W{1'b0}})) ?
+      ~({FR_WORD_W{1'b1}} << packet_tail_q) : {FR_WORD_W{1'b1}};
 
   // paced frame repack
   wire pack_pull;
@@ -265,7 +294,10 @@ module fr_host (
 
   // CONFIG checker
   wire cfg_start = header_accept && word_is_config;
-  wire cfg_word_valid = (state_q == ST_CFG_STORE) && word_take;
+  // In ST_CFG_STORE every valid word is taken. Written from the flops so that
+  // the store clock gate gets its enable early in the cycle.
+  wire cfg_word_valid = (state_q == ST_CFG_STORE) && word_valid_q;
+  wire cfg_done;
   wire cfg_ok;
   wire [FR_FRAME_W_W-1:0] cfg_bits;
   wire [FRAMES_W-1:0] cfg_frames;
@@ -281,6 +313,8 @@ module fr_host (
       .cfg_start       (cfg_start),
       .cfg_word_valid  (cfg_word_valid),
       .cfg_word        (word_data_q),
+      .cfg_word_last   (words_last),
+      .geo_done        (cfg_done),
       .geo_ok          (cfg_ok),
       .geo_frame_bits  (cfg_bits),
       .geo_frames      (cfg_frames),
@@ -291,8 +325,51 @@ module fr_host (
       .geo_hold_word   (cfg_hold_word)
   );
 
-  wire cfg_decide = (state_q == ST_CFG_CHECK) && (check_wait_q == 2'd0);
+  wire cfg_decide = (state_q == ST_CFG_CHECK) && cfg_done;
   wire cfg_accept = cfg_decide && cfg_crc_ok_q && cfg_ok;
+
+  // ring-side CONFIG words
+  wire fwd_geo_step = (state_q == ST_CFG_FWD) && fwd_step_q[0] && (fwd_step_q != FWD_COMMON);
+  wire [STORE_W-1:0] fwd_stored = cfg_store_q[0];
+  wire [FR_WORD_W-1:0] fwd_word = {
+    fwd_stored[STORE_W-1:FR_CFG_RSVD_LSB], {FR_CFG_RSVD_W{1'b0}}, fwd_stored[FR_CFG_RSVD_LSB-1:0]
+  };
+  wire fwd_enabled = fwd_word[FR_CFG_EN];
+  wire [FR_CFG_W_W-1:0] fwd_width = fwd_word[FR_CFG_W_LSB+:FR_CFG_W_W];
+  wire [FR_GEO_SPAN_W-1:0] fwd_span = {1'b0, fwd_word[FR_CFG_C_LSB+:FR_CFG_C_W]} +
+      {{(FR_GEO_SPAN_W - FR_CFG_P_W) {1'b0}}, fwd_word[FR_CFG_P_LSB+:FR_CFG_P_W]};
+
+  reg [FR_WORD_W-1:0] common_word;
+  reg [FR_WORD_W-1:0] geometry_word;
+  always @(*) begin
+    common_word = {FR_WORD_W{1'b0}};
+    common_word[FR_RCFG_N_LSB+:FR_RCFG_N_W] = geo_frames_q;
+    if (geo_stream_q) begin
+      common_word[FR_RCFG_SW_LSB+:FR_RCFG_SW_W] = geo_bits_q[FR_WORD_BITS_W+:FR_RCFG_SW_W];
+      common_word[FR_RCFG_SB_LSB+:FR_RCFG_SB_W] = geo_bits_q[FR_WORD_BITS_W-1:0];
+    end else begin
+      common_word[FR_RCFG_SW_LSB+:FR_RCFG_SW_W] = geo_bits_q[FR_WORD_BITS_W+:FR_RCFG_SW_W] +
+          {{(FR_RCFG_SW_W - 1) {1'b0}}, (geo_bits_q[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})};
+    end
+
+    geometry_word = {FR_WORD_W{1'b0}};
+    if (fwd_enabled) begin
+      geometry_word[FR_GEO_SPAN_LSB+:FR_GEO_SPAN_W] = fwd_span;
+      geometry_word[FR_GEO_PW_LSB+:FR_GEO_PW_W] = fwd_prefix_q[FR_WORD_BITS_W+:FR_GEO_PW_W];
+      geometry_word[FR_GEO_PB_LSB+:FR_GEO_PB_W] = fwd_prefix_q[FR_WORD_BITS_W-1:0];
+      geometry_word[FR_GEO_RANK_LSB+:FR_GEO_RANK_W] = fwd_rank_q;
+    end
+  end
+
+  // The ring trailer carries the head state after its packet in the status
+  // field, which the tail copies into the returned trailer.
+  reg [FR_WORD_W-1:0] trailer_word;
+  always @(*) begin
+    trailer_word = {FR_WORD_W{1'b0}};
+    trailer_word[FR_TRL_CRC_LSB+:FR_TRL_CRC_W] = word_data_q[FR_TRL_CRC_LSB+:FR_TRL_CRC_W];
+    trailer_word[FR_TRL_STS_LSB+FR_TST_RESYNC] = resync_d;
+    trailer_word[FR_TRL_STS_LSB+FR_TST_UNCONFIGURED] = unconfigured_d;
+  end
 
   // head decisions, one word per cycle
   reg take;
@@ -392,6 +469,7 @@ module fr_host (
       ST_PAYLOAD: begin
         take = word_valid_q && !hold_hit;
         emit = take;
+        emit_data = word_data_q & tail_mask;
         if (take && words_last) state_d = ST_TRAILER;
       end
 
@@ -419,6 +497,7 @@ module fr_host (
           emit = 1'b1;
           emit_eop = 1'b1;
           emit_commit = crc_match;
+          emit_data = trailer_word;
           if (!crc_match) begin
             drop[FR_DROP_PAYLOAD_CRC] = 1'b1;
             set_resync = packet_is_framed;
@@ -435,17 +514,18 @@ module fr_host (
       end
 
       ST_CFG_TRAILER: begin
-        take = word_valid_q;
-        if (take) state_d = ST_CFG_CHECK;
+        if (word_valid_q) state_d = ST_CFG_CHECK;
       end
 
       ST_CFG_CHECK: begin
         if (cfg_decide) begin
           if (!cfg_crc_ok_q) begin
+            take = 1'b1;
             drop[FR_DROP_PAYLOAD_CRC] = 1'b1;
             set_unconfigured = 1'b1;
             state_d = ST_HEADER;
           end else if (!cfg_ok) begin
+            take = 1'b1;
             drop[FR_DROP_CFG_REJECT] = 1'b1;
             set_unconfigured = 1'b1;
             state_d = ST_HEADER;
@@ -459,14 +539,19 @@ module fr_host (
         emit = 1'b1;
         if (fwd_step_q == {FWD_W{1'b0}}) begin
           emit_sop  = 1'b1;
-          emit_data = cfg_header_q;
+          emit_data = CONFIG_HEADER;
         end else if (fwd_step_q == FWD_TRAILER) begin
+          take = 1'b1;
           emit_eop = 1'b1;
           emit_commit = 1'b1;
-          emit_data = cfg_trailer_q;
+          emit_data = trailer_word;
           state_d = ST_HEADER;
+        end else if (fwd_step_q == FWD_COMMON) begin
+          emit_data = common_word;
+        end else if (fwd_step_q[0]) begin
+          emit_data = geometry_word;
         end else begin
-          emit_data = cfg_words_q[cfg_read_index_q];
+          emit_data = fwd_word;
         end
       end
 
@@ -477,9 +562,11 @@ module fr_host (
   assign word_take = take;
 
   wire trailer_emit = emit && emit_eop;
-  wire resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
-  wire unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
+  assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
+  assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
   wire host_quiet_int = (state_q == ST_HEADER) && update_stop && !hold_armed_q && inflight_empty;
+  wire payload_step = take && (words_left_q != {FR_HDR_LEN_W{1'b0}});
+  wire crc_step = (take && (state_q == ST_HEADER)) || payload_step;
 
   // state and packet registers
   always @(posedge clk or negedge rst_n) begin
@@ -492,11 +579,13 @@ module fr_host (
       words_left_q <= {FR_HDR_LEN_W{1'b0}};
       packet_opcode_q <= {FR_HDR_OP_W{1'b0}};
       packet_capture_q <= 1'b0;
+      packet_tail_q <= {FR_WORD_BITS_W{1'b0}};
       ring_index_q <= {FR_HDR_LEN_W{1'b0}};
       hold_index_q <= 1'b0;
-      check_wait_q <= 2'd0;
       fwd_step_q <= {FWD_W{1'b0}};
       cfg_crc_ok_q <= 1'b0;
+      fwd_prefix_q <= {PREFIX_W{1'b0}};
+      fwd_rank_q <= {FR_GEO_RANK_W{1'b0}};
     end else begin
       state_q <= state_d;
       resync_q <= resync_d;
@@ -518,8 +607,9 @@ module fr_host (
         words_left_q <= word_length;
         packet_opcode_q <= word_opcode;
         packet_capture_q <= word_is_pattern && word_flags[FR_FLAG_CAPTURE];
-      end else if (take && (state_q != ST_TRAILER) && (state_q != ST_CFG_TRAILER) &&
-                   (words_left_q != {FR_HDR_LEN_W{1'b0}})) begin
+        packet_tail_q <= word_is_pattern ? geo_pattern_tail_q :
+            word_is_flush ? flush_tail : {FR_WORD_BITS_W{1'b0}};
+      end else if (payload_step) begin
         words_left_q <= words_left_dec;
       end
 
@@ -532,17 +622,21 @@ module fr_host (
         hold_index_q <= hold_next;
       end
 
-      if (state_q == ST_CFG_TRAILER) begin
-        check_wait_q <= CHECK_RELOAD;
-        if (take) cfg_crc_ok_q <= crc_match;
-      end else if (check_wait_q != 2'd0) begin
-        check_wait_q <= check_wait_q - 1'b1;
-      end
+      if (state_q == ST_CFG_TRAILER) cfg_crc_ok_q <= crc_match;
 
       if (state_q == ST_CFG_FWD) begin
         fwd_step_q <= fwd_step_q + 1'b1;
       end else begin
         fwd_step_q <= {FWD_W{1'b0}};
+      end
+
+      // running prefix and rank over the node positions already sent
+      if (state_q != ST_CFG_FWD) begin
+        fwd_prefix_q <= {PREFIX_W{1'b0}};
+        fwd_rank_q   <= {FR_GEO_RANK_W{1'b0}};
+      end else if (fwd_geo_step && fwd_enabled) begin
+        fwd_prefix_q <= fwd_prefix_q + {{(PREFIX_W - FR_CFG_W_W) {1'b0}}, fwd_width};
+        fwd_rank_q   <= fwd_rank_q + 1'b1;
       end
     end
   end
@@ -556,36 +650,29 @@ module fr_host (
   );
 
   always @(posedge clk) begin
-    if (take && (state_q != ST_TRAILER) && (state_q != ST_CFG_TRAILER)) crc_q <= crc_next;
+    if (crc_step) crc_q <= crc_next;
   end
 
-  // CONFIG store. Payload words are written a cycle late from a register, so
-  // the write enables of the store come straight from flops.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_store_valid_q <= 1'b0;
-      cfg_store_index_q <= {CFG_INDEX_W{1'b0}};
-      cfg_read_index_q  <= {CFG_INDEX_W{1'b0}};
-    end else begin
-      cfg_store_valid_q <= cfg_word_valid;
-      if (cfg_start) begin
-        cfg_store_index_q <= {CFG_INDEX_W{1'b0}};
-      end else if (cfg_store_valid_q) begin
-        cfg_store_index_q <= cfg_store_index_q + 1'b1;
-      end
-      if (state_q != ST_CFG_FWD) begin
-        cfg_read_index_q <= {CFG_INDEX_W{1'b0}};
-      end else if (fwd_step_q != {FWD_W{1'b0}}) begin
-        cfg_read_index_q <= cfg_read_index_q + 1'b1;
-      end
-    end
-  end
+  // CONFIG store, a shift register that takes the payload words as they come
+  // and gives them back one node position at a time. Reserved bits are zero
+  // in every CONFIG that is forwarded, so they are not kept.
+  wire cfg_shift = cfg_word_valid || fwd_geo_step;
+  wire [STORE_W-1:0] cfg_store_in = {
+    word_data_q[FR_WORD_W-1:FR_CFG_RSVD_LSB+FR_CFG_RSVD_W], word_data_q[FR_CFG_RSVD_LSB-1:0]
+  };
+  wire store_clk;
+  integer s;
 
-  always @(posedge clk) begin
-    if (cfg_start) cfg_header_q <= word_data_q;
-    if ((state_q == ST_CFG_TRAILER) && take) cfg_trailer_q <= word_data_q;
-    if (cfg_word_valid) cfg_store_word_q <= word_data_q;
-    if (cfg_store_valid_q) cfg_words_q[cfg_store_index_q] <= cfg_store_word_q;
+  fr_cg u_store_cg (
+      .clk        (clk),
+      .enable     (cfg_shift),
+      .test_enable(1'b0),
+      .gclk       (store_clk)
+  );
+
+  always @(posedge store_clk) begin
+    for (s = 0; s < NUM_NODES - 1; s = s + 1) cfg_store_q[s] <= cfg_store_q[s+1];
+    cfg_store_q[NUM_NODES-1] <= cfg_store_in;
   end
 
   // geometry update
@@ -632,12 +719,15 @@ module fr_host (
     end
   end
 
+  // The data register loads every cycle, and rh_valid qualifies it.
   always @(posedge clk) begin
-    if (emit) rh_data_q <= emit_data;
+    rh_data_q <= emit_data;
   end
 
   // drop counters, segment updates and trailer state
-  fr_host_status u_status (
+  fr_host_status #(
+      .NUM_NODES(NUM_NODES)
+  ) u_status (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .drop                   (drop),
@@ -649,11 +739,7 @@ module fr_host (
       .host_pending           (host_pending),
       .host_force_unconfigured(host_force_unconfigured),
       .trailer_emit           (trailer_emit),
-      .emit_resync            (resync_d),
-      .emit_unconfigured      (unconfigured_d),
       .trailer_out            (trailer_out),
-      .trailer_resync         (trailer_resync),
-      .trailer_unconfigured   (trailer_unconfigured),
       .inflight_empty         (inflight_empty),
       .unconfigured           (unconfigured_q),
       .resync                 (resync_q),
@@ -663,23 +749,20 @@ module fr_host (
 
   // tail
   fr_host_tail u_tail (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rt_valid            (rt_valid),
-      .rt_sop              (rt_sop),
-      .rt_eop              (rt_eop),
-      .rt_commit           (rt_commit),
-      .rt_data             (rt_data),
-      .geo_frame_bits      (geo_bits_q),
-      .geo_pattern_tail    (geo_pattern_tail_q),
-      .out_valid           (out_valid),
-      .out_data            (out_data),
-      .cap_start           (cap_start),
-      .cap_fault           (cap_fault),
-      .drop_event          (drop_advance),
-      .trailer_resync      (trailer_resync),
-      .trailer_unconfigured(trailer_unconfigured),
-      .trailer_out         (trailer_out)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rt_valid      (rt_valid),
+      .rt_sop        (rt_sop),
+      .rt_eop        (rt_eop),
+      .rt_commit     (rt_commit),
+      .rt_data       (rt_data),
+      .geo_frame_bits(geo_bits_q),
+      .out_valid     (out_valid),
+      .out_data      (out_data),
+      .cap_start     (cap_start),
+      .cap_fault     (cap_fault),
+      .drop_event    (drop_advance),
+      .trailer_out   (trailer_out)
   );
 
   assign rh_valid = rh_valid_q;

@@ -1,16 +1,18 @@
 // CONFIG payload checker and host geometry.
 // Every CONFIG payload word is checked against the word rules and folded into
 // the sums the head needs (frame width F, frames per pattern N, enabled count,
-// smallest warm-up count). Once the last word is in, a three-stage pipeline
-// forms the PATTERN length ceil(N x F / 32), the FLUSH length and the index of
-// the ring word that a capture hold stops. Results are stable CFG_LATENCY
-// cycles after the last word and stay put until the next cfg_start.
+// smallest warm-up count). Once the last word is in, a bit-serial multiply
+// forms the PATTERN length ceil(N x F / 32) and the index of the ring word
+// that a capture hold stops. Results are valid while geo_done is high, which
+// holds until the next cfg_start.
 module fr_host_cfg (
     clk,
     rst_n,
     cfg_start,
     cfg_word_valid,
     cfg_word,
+    cfg_word_last,
+    geo_done,
     geo_ok,
     geo_frame_bits,
     geo_frames,
@@ -26,11 +28,15 @@ module fr_host_cfg (
 
   localparam FRAMES_W = FR_CFG_C_W + 1;
   localparam ENABLED_W = FR_NODE_IDX_W + 1;
-  localparam PART_W = FRAMES_W + 5;
   localparam PRODUCT_W = FRAMES_W + FR_FRAME_W_W;
   localparam WORDS_W = PRODUCT_W - FR_WORD_BITS_W;
   localparam HOLD_W = 8;
+  localparam HOLD_PRODUCT_W = FR_WORD_BITS_W + HOLD_W;
   localparam FLUSH_LEN_W = 6;
+  localparam STEP_W = $clog2(FR_FRAME_W_W + 1);
+  localparam [STEP_W-1:0] MUL_STEPS = FR_FRAME_W_W;
+  localparam LAG_BITS_W = FR_FRAME_W_W + $clog2(FR_LAG);
+  localparam [LAG_BITS_W-1:0] LAG = FR_LAG;
   localparam [FR_CFG_W_W-1:0] MAX_SLOT = FR_MAX_SLOT_W;
 
   input wire clk;
@@ -39,7 +45,9 @@ module fr_host_cfg (
   input wire cfg_start;
   input wire cfg_word_valid;
   input wire [FR_WORD_W-1:0] cfg_word;
+  input wire cfg_word_last;
 
+  output wire geo_done;
   output wire geo_ok;
   output wire [FR_FRAME_W_W-1:0] geo_frame_bits;
   output wire [FRAMES_W-1:0] geo_frames;
@@ -126,59 +134,86 @@ module fr_host_cfg (
     end
   end
 
-  // multiply stage 1: N x F as two 5-bit partial products, and the hold word parts
+  // Once the last word is summed, N x F and the smallest warm-up times the
+  // ring stride are formed one multiplier bit per cycle, most significant
+  // first. The CONFIG decision waits for them, which costs a few cycles once
+  // per CONFIG and saves two array multipliers.
   wire stream_frames = (acc_bits_q >= FR_PACE_BITS);
-  wire [2:0] frame_words = acc_bits_q[6:5] + {2'b00, (acc_bits_q[4:0] != 5'd0)};
+  wire [FR_FRAME_W_W-1:0] paced_stride = {
+    acc_bits_q[FR_FRAME_W_W-1:FR_WORD_BITS_W] +
+        {{(FR_FRAME_W_W - FR_WORD_BITS_W - 1) {1'b0}}, (acc_bits_q[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})},
+    {FR_WORD_BITS_W{1'b0}}
+  };
 
-  reg [PART_W-1:0] mul_low_q;
-  reg [PART_W-1:0] mul_high_q;
-  // The low bits of the hold product fall away in the floor to words.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [FR_CFG_P_W+FR_FRAME_W_W-2:0] mul_hold_bits_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [FR_CFG_P_W+2:0] mul_hold_words_q;
-  reg mul_stream_q;
-
-  always @(posedge clk) begin
-    mul_low_q <= acc_frames_q * acc_bits_q[4:0];
-    mul_high_q <= acc_frames_q * acc_bits_q[9:5];
-    mul_hold_bits_q <= acc_min_warmup_q * acc_bits_q;
-    mul_hold_words_q <= acc_min_warmup_q * frame_words;
-    mul_stream_q <= stream_frames;
-  end
-
-  // multiply stage 2: sum the partial products
+  reg last_s1;
+  reg last_s2;
+  reg mul_busy_q;
+  reg geo_done_q;
+  reg [STEP_W-1:0] mul_step_q;
+  reg [FR_FRAME_W_W-1:0] mul_bits_q;
+  reg [FR_FRAME_W_W-1:0] mul_stride_q;
   reg [PRODUCT_W-1:0] product_q;
-  reg [HOLD_W-1:0] hold_word_q;
+  reg [HOLD_PRODUCT_W-1:0] hold_product_q;
 
-  always @(posedge clk) begin
-    product_q <= {{(PRODUCT_W - PART_W) {1'b0}}, mul_low_q} +
-        {mul_high_q, {(PRODUCT_W - PART_W) {1'b0}}};
-    hold_word_q <= mul_stream_q ? mul_hold_bits_q[FR_WORD_BITS_W+:HOLD_W] :
-        {{(HOLD_W - FR_CFG_P_W - 3) {1'b0}}, mul_hold_words_q};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_s1 <= 1'b0;
+      last_s2 <= 1'b0;
+      mul_busy_q <= 1'b0;
+      geo_done_q <= 1'b0;
+      mul_step_q <= {STEP_W{1'b0}};
+    end else begin
+      last_s1 <= cfg_word_valid && cfg_word_last;
+      last_s2 <= last_s1;
+      if (cfg_start) begin
+        mul_busy_q <= 1'b0;
+        geo_done_q <= 1'b0;
+      end else if (last_s2) begin
+        mul_busy_q <= 1'b1;
+        mul_step_q <= MUL_STEPS;
+      end else if (mul_busy_q) begin
+        mul_step_q <= mul_step_q - 1'b1;
+        if (mul_step_q == {{(STEP_W - 1) {1'b0}}, 1'b1}) begin
+          mul_busy_q <= 1'b0;
+          geo_done_q <= 1'b1;
+        end
+      end
+    end
   end
 
-  // multiply stage 3: round up to words
-  reg [WORDS_W-1:0] pattern_words_q;
-  reg [FR_WORD_BITS_W-1:0] pattern_tail_q;
-  reg [FLUSH_LEN_W-1:0] flush_len_q;
-
-
   always @(posedge clk) begin
-    pattern_words_q <= product_q[PRODUCT_W-1:FR_WORD_BITS_W] +
-        {{(WORDS_W - 1) {1'b0}}, (product_q[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})};
-    pattern_tail_q <= product_q[FR_WORD_BITS_W-1:0];
-    flush_len_q <= acc_bits_q[FR_FRAME_W_W-1:4] + {5'd0, (acc_bits_q[3:0] != 4'd0)};
+    if (last_s2) begin
+      mul_bits_q <= acc_bits_q;
+      mul_stride_q <= stream_frames ? acc_bits_q : paced_stride;
+      product_q <= {PRODUCT_W{1'b0}};
+      hold_product_q <= {HOLD_PRODUCT_W{1'b0}};
+    end else if (mul_busy_q) begin
+      mul_bits_q <= {mul_bits_q[FR_FRAME_W_W-2:0], 1'b0};
+      mul_stride_q <= {mul_stride_q[FR_FRAME_W_W-2:0], 1'b0};
+      product_q <= {product_q[PRODUCT_W-2:0], 1'b0} +
+          (mul_bits_q[FR_FRAME_W_W-1] ? {{(PRODUCT_W - FRAMES_W) {1'b0}}, acc_frames_q} : {PRODUCT_W{1'b0}});
+      hold_product_q <= {hold_product_q[HOLD_PRODUCT_W-2:0], 1'b0} +
+          (mul_stride_q[FR_FRAME_W_W-1] ?
+           {{(HOLD_PRODUCT_W - FR_CFG_P_W) {1'b0}}, acc_min_warmup_q} : {HOLD_PRODUCT_W{1'b0}});
+    end
   end
 
+  // round up to words
+  wire [WORDS_W-1:0] pattern_words = product_q[PRODUCT_W-1:FR_WORD_BITS_W] +
+      {{(WORDS_W - 1) {1'b0}}, (product_q[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})};
+  wire [LAG_BITS_W-1:0] lag_bits = acc_bits_q * LAG;
+  wire [FLUSH_LEN_W-1:0] flush_len = lag_bits[FR_WORD_BITS_W+:FLUSH_LEN_W] +
+      {{(FLUSH_LEN_W - 1) {1'b0}}, (lag_bits[FR_WORD_BITS_W-1:0] != {FR_WORD_BITS_W{1'b0}})};
+
+  assign geo_done = geo_done_q;
   assign geo_ok = !acc_bad_q && (acc_enabled_q != {ENABLED_W{1'b0}}) &&
-      (pattern_words_q[WORDS_W-1:FR_HDR_LEN_W] == {(WORDS_W - FR_HDR_LEN_W) {1'b0}});
+      (pattern_words[WORDS_W-1:FR_HDR_LEN_W] == {(WORDS_W - FR_HDR_LEN_W) {1'b0}});
   assign geo_frame_bits = acc_bits_q;
   assign geo_frames = acc_frames_q;
   assign geo_enabled = acc_enabled_q;
-  assign geo_pattern_len = pattern_words_q[FR_HDR_LEN_W-1:0];
-  assign geo_pattern_tail = pattern_tail_q;
-  assign geo_flush_len = flush_len_q;
-  assign geo_hold_word = hold_word_q;
+  assign geo_pattern_len = pattern_words[FR_HDR_LEN_W-1:0];
+  assign geo_pattern_tail = product_q[FR_WORD_BITS_W-1:0];
+  assign geo_flush_len = flush_len;
+  assign geo_hold_word = hold_product_q[FR_WORD_BITS_W+:HOLD_W];
 
 endmodule

@@ -1,8 +1,9 @@
-// Pad input register, header pre-checks and a four-word input queue.
+// Pad input register, header pre-checks and a three-word input queue.
 // Each accepted word is registered as it comes off the pads, checked as if it
 // were a header (CRC-8, opcode and flags) and queued with the results, so the
 // head decides on registered flags. Ready is registered and counts the word in
-// the input register, so a full queue never drops a word.
+// the input register, so a full queue never drops a word. The queue shifts
+// towards its head entry, so the head reads a register and no read mux.
 module fr_host_in (
     clk,
     rst_n,
@@ -18,8 +19,9 @@ module fr_host_in (
 
   `include "fr_pkt.vh"
 
-  localparam IN_DEPTH = 4;
-  localparam IN_PTR_W = 2;
+  localparam IN_DEPTH = 3;
+  localparam COUNT_W = 2;
+  localparam ENTRY_W = FR_WORD_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -67,7 +69,7 @@ module fr_host_in (
   end
 
   always @(posedge clk) begin
-    if (in_take) in_word_q <= in_data;
+    in_word_q <= in_data;
   end
 
   // header checks that do not depend on the geometry
@@ -82,46 +84,40 @@ module fr_host_in (
       (in_flags == {FR_HDR_FLAGS_W{1'b0}});
   wire in_format_ok = in_opcode_known && in_flags_ok;
 
-  // queue
-  reg [FR_WORD_W-1:0] fifo_data_q[0:IN_DEPTH-1];
-  reg fifo_crc_ok_q[0:IN_DEPTH-1];
-  reg fifo_format_ok_q[0:IN_DEPTH-1];
-  reg [IN_PTR_W-1:0] fifo_wr_q;
-  reg [IN_PTR_W-1:0] fifo_rd_q;
-  reg [IN_PTR_W:0] fifo_count_q;
+  // queue, entry 0 at the head
+  reg [ENTRY_W-1:0] fifo_q[0:IN_DEPTH-1];
+  reg [COUNT_W-1:0] fifo_count_q;
+  integer e;
 
-  wire [IN_PTR_W:0] fifo_count_d = fifo_count_q + {{IN_PTR_W{1'b0}}, in_word_valid_q} -
-      {{IN_PTR_W{1'b0}}, queue_pop};
-  // Ready ignores this cycle's pop, which keeps the take logic off the ready path.
-  wire [IN_PTR_W:0] fifo_used_d = fifo_count_q + {{IN_PTR_W{1'b0}}, in_word_valid_q} +
-      {{IN_PTR_W{1'b0}}, in_take};
+  wire [COUNT_W-1:0] fifo_count_d = fifo_count_q + {{(COUNT_W - 1) {1'b0}}, in_word_valid_q} -
+      {{(COUNT_W - 1) {1'b0}}, queue_pop};
+  wire [COUNT_W-1:0] fifo_fill = fifo_count_q - {{(COUNT_W - 1) {1'b0}}, queue_pop};
+  wire [COUNT_W:0] fifo_used_d = {1'b0, fifo_count_d} + {{COUNT_W{1'b0}}, in_take};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_q <= {IN_PTR_W{1'b0}};
-      fifo_rd_q <= {IN_PTR_W{1'b0}};
-      fifo_count_q <= {(IN_PTR_W + 1) {1'b0}};
-      in_ready_q <= 1'b0;
+      fifo_count_q <= {COUNT_W{1'b0}};
+      in_ready_q   <= 1'b0;
     end else begin
-      if (in_word_valid_q) fifo_wr_q <= fifo_wr_q + 1'b1;
-      if (queue_pop) fifo_rd_q <= fifo_rd_q + 1'b1;
       fifo_count_q <= fifo_count_d;
       in_ready_q   <= (fifo_used_d < IN_DEPTH);
     end
   end
 
   always @(posedge clk) begin
-    if (in_word_valid_q) begin
-      fifo_data_q[fifo_wr_q] <= in_word_q;
-      fifo_crc_ok_q[fifo_wr_q] <= in_crc_ok;
-      fifo_format_ok_q[fifo_wr_q] <= in_format_ok;
+    for (e = 0; e < IN_DEPTH; e = e + 1) begin
+      if (in_word_valid_q && (fifo_fill == e[COUNT_W-1:0])) begin
+        fifo_q[e] <= {in_format_ok, in_crc_ok, in_word_q};
+      end else if (queue_pop && (e < IN_DEPTH - 1)) begin
+        fifo_q[e] <= fifo_q[(e+1)%IN_DEPTH];
+      end
     end
   end
 
   assign in_ready = in_ready_q;
-  assign queue_valid = (fifo_count_q != {(IN_PTR_W + 1) {1'b0}});
-  assign queue_word = fifo_data_q[fifo_rd_q];
-  assign queue_crc_ok = fifo_crc_ok_q[fifo_rd_q];
-  assign queue_format_ok = fifo_format_ok_q[fifo_rd_q];
+  assign queue_valid = (fifo_count_q != {COUNT_W{1'b0}});
+  assign queue_word = fifo_q[0][FR_WORD_W-1:0];
+  assign queue_crc_ok = fifo_q[0][FR_WORD_W];
+  assign queue_format_ok = fifo_q[0][FR_WORD_W+1];
 
 endmodule

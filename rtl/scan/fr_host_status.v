@@ -1,4 +1,4 @@
-// Host drop counters, host segment updates and the head state queued per trailer
+// Host drop counters, host segment updates and the count of packets in flight
 module fr_host_status (
     clk,
     rst_n,
@@ -11,11 +11,7 @@ module fr_host_status (
     host_pending,
     host_force_unconfigured,
     trailer_emit,
-    emit_resync,
-    emit_unconfigured,
     trailer_out,
-    trailer_resync,
-    trailer_unconfigured,
     inflight_empty,
     unconfigured,
     resync,
@@ -26,8 +22,11 @@ module fr_host_status (
   `include "fr_pkt.vh"
   `include "fr_seg.vh"
 
-  localparam INFLIGHT_DEPTH = 32;
-  localparam INFLIGHT_PTR_W = 5;
+  parameter NUM_NODES = 16;
+
+  // Trailers are at least two cycles apart and leave the tail NUM_NODES + 2
+  // cycles after the head sends them.
+  localparam INFLIGHT_W = $clog2(NUM_NODES + 4);
 
   input wire clk;
   input wire rst_n;
@@ -44,13 +43,9 @@ module fr_host_status (
   output wire host_pending;
   output wire host_force_unconfigured;
 
-  // head state per packet in flight
+  // packets in flight
   input wire trailer_emit;
-  input wire emit_resync;
-  input wire emit_unconfigured;
   input wire trailer_out;
-  output wire trailer_resync;
-  output wire trailer_unconfigured;
   output wire inflight_empty;
 
   // read view
@@ -66,35 +61,17 @@ module fr_host_status (
   reg host_pending_q;
   reg [FR_SEG_HOST_WR_W-1:0] host_action_q;
   reg [FR_DROP_CTR_W-1:0] drop_count_q[0:FR_DROP_CAUSES-1];
-  reg inflight_resync_q[0:INFLIGHT_DEPTH-1];
-  reg inflight_unconfigured_q[0:INFLIGHT_DEPTH-1];
-  reg [INFLIGHT_PTR_W-1:0] inflight_wr_q;
-  reg [INFLIGHT_PTR_W-1:0] inflight_rd_q;
-  reg [INFLIGHT_PTR_W:0] inflight_count_q;
+  reg [INFLIGHT_W-1:0] inflight_count_q;
 
   wire host_apply = host_pending_q && host_quiet;
   wire clear_any = clear_counters || (host_apply && host_action_q[FR_HOST_CLEAR_COUNTERS]);
 
-  // The head state after each packet is queued at its trailer and read back
-  // when that trailer leaves the tail. Thirty-two entries cover two-word
-  // packets back to back round the longest ring.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_wr_q <= {INFLIGHT_PTR_W{1'b0}};
-      inflight_rd_q <= {INFLIGHT_PTR_W{1'b0}};
-      inflight_count_q <= {(INFLIGHT_PTR_W + 1) {1'b0}};
+      inflight_count_q <= {INFLIGHT_W{1'b0}};
     end else begin
-      if (trailer_emit) inflight_wr_q <= inflight_wr_q + 1'b1;
-      if (trailer_out) inflight_rd_q <= inflight_rd_q + 1'b1;
-      inflight_count_q <= inflight_count_q + {{INFLIGHT_PTR_W{1'b0}}, trailer_emit} -
-          {{INFLIGHT_PTR_W{1'b0}}, trailer_out};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (trailer_emit) begin
-      inflight_resync_q[inflight_wr_q] <= emit_resync;
-      inflight_unconfigured_q[inflight_wr_q] <= emit_unconfigured;
+      inflight_count_q <= inflight_count_q + {{(INFLIGHT_W - 1) {1'b0}}, trailer_emit} -
+          {{(INFLIGHT_W - 1) {1'b0}}, trailer_out};
     end
   end
 
@@ -150,9 +127,7 @@ module fr_host_status (
 
   assign host_pending = host_pending_q;
   assign host_force_unconfigured = host_apply && host_action_q[FR_HOST_FORCE_UNCONFIGURED];
-  assign trailer_resync = inflight_resync_q[inflight_rd_q];
-  assign trailer_unconfigured = inflight_unconfigured_q[inflight_rd_q];
-  assign inflight_empty = (inflight_count_q == {(INFLIGHT_PTR_W + 1) {1'b0}});
+  assign inflight_empty = (inflight_count_q == {INFLIGHT_W{1'b0}});
   assign seg_host_rd = seg_read;
 
 endmodule
