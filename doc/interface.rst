@@ -740,6 +740,9 @@ c1`` (each with a valid bit, and with one repair only ``c0`` is valid; other
 register contents are not allowed and steer undefined data). Logical
 bit ``i`` is stored in physical column ``k``, where ``j = i + (c0v & (i >=
 c0))`` and ``k = j + (c1v & (j >= c1))``, in both the write and the read path.
+The column steering follows the repair register one cycle after the chain's
+last shift, so repair-done rises, and MBIST resumes, at least one cycle after
+that shift.
 
 A read of the memory under test is compared with the expected data at the
 memory's read latency. The collar's fail capture is the logical failing-bit

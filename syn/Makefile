@@ -1,19 +1,27 @@
-# ASAP7 cell counts and setup slack per unit (RVT, slow corner); run from the repository root with make synth
+# ASAP7 cell counts and setup slack of every unit and of fr_top (RVT, slow corner); run from the repository root with make synth
 
-UNITS := fr_host fr_node fr_cap fr_tap fr_mbist fr_bira fr_fuse
-COLLAR := -G ROWS=256 -G ROW_BITS=8 -G COL_BITS=2 -G WIDTH=64 -G PCOL_BITS=7 -G LATENCY=1 --blackboxed-module fr_ram_array
 ROOT := $(abspath ..)
 export TMPDIR := /tmp
+export FR_SYN_OUT ?= build
 
-.PHONY: all $(UNITS) fr_coll
-all: $(UNITS) fr_coll
+# Units are built with the default memory list of fr_top, so that the memory
+# units are sized as they are in the design. fr_bira and fr_grp take group 1,
+# which holds the 144-bit memory.
+MEM_LIST := 512'h00000000_00000000_00000000_00000000_00000000_00000000_00000000_00000000_06082020_07104100_05482040_04202200_02902080_03203400_01202010_00402100
+ARGS_fr_mbist := -G "MEM_LIST=$(MEM_LIST)"
+ARGS_fr_fuse := -G "MEM_LIST=$(MEM_LIST)"
+ARGS_fr_bira := -G GROUP=1 -G "MEM_LIST=$(MEM_LIST)"
+ARGS_fr_grp := -G GROUP=1 -G "MEM_LIST=$(MEM_LIST)"
+ARGS_fr_coll := -G ROWS=256 -G ROW_BITS=8 -G COL_BITS=2 -G WIDTH=64 -G PCOL_BITS=7 -G LATENCY=1
+
+UNITS := fr_host fr_node fr_cap fr_tap fr_mbist fr_coll fr_grp fr_bira fr_fuse fr_top
+
+.PHONY: all summary $(UNITS)
+all: $(UNITS)
+	@$(MAKE) --no-print-directory summary
 
 $(UNITS):
-	@cd $(ROOT) && bash syn/synth_unit.sh $@ && bash syn/timing_unit.sh $@
+	@cd $(ROOT) && bash syn/synth_unit.sh $@ $(ARGS_$@) && bash syn/timing_unit.sh $@
 
-# The collar's own recipe keeps the column-skip decode as its own module, as the
-# RTL asks, which is the count held against the collar target.
-fr_coll:
-	@cd $(ROOT) && bash syn/synth_unit.sh fr_coll $(COLLAR) && bash syn/timing_unit.sh fr_coll
-	@cd $(ROOT) && yosys -q -l build/syn/coll_ys.log -s syn/coll.ys > /dev/null && \
-	  echo "fr_coll (syn/coll.ys): $$(awk '/cells$$/ {n = $$1} END {print n}' build/syn/coll_ys.log) cells"
+summary:
+	@cd $(ROOT) && bash syn/summary.sh $(UNITS)

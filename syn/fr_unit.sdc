@@ -34,17 +34,18 @@ proc fr_port_delays {clock period ports} {
   }
 }
 
+# The clock pin of a black-boxed RAM array is a clock, not a data port.
 set clk_ports {}
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
-  if {[lsearch -exact [concat {clk tck rst_n trst_n} $tck_ports] $name] < 0 &&
+  if {[lsearch -exact [concat {clk tck trst_n} $tck_ports] $name] < 0 &&
       ![string match *.clk $name]} {
     lappend clk_ports $name
   }
 }
 fr_port_delays clk $clk_period $clk_ports
 if {[llength $tck_ports] > 0} {
-  fr_port_delays tck $tck_period $tck_ports
+  fr_port_delays tck $tck_period [concat $tck_ports [get_full_name [get_ports -quiet trst_n]]]
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]

@@ -28,7 +28,7 @@ module fr_coll_chk #(
   // checks start at the first reset, since the state before it is random
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(negedge rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen_q <= 1'b1;
   wire checking = rst_n && reset_seen_q;
 
   `include "fr_build.vh"
@@ -54,6 +54,10 @@ module fr_coll_chk #(
   // repair register moves only when the chain shifts
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!checking) !rc_shift |=> $stable(rep_q));
+
+  // the registered column decode lags the repair register by one cycle
+  a_no_access_after_shift :
+  assert property (@(posedge clk) disable iff (!checking) rc_shift |=> !ram_en);
 
   // BIRA never leaves both entries on one row, but a chain loaded by hand can.
   // Entry 1 must then win.

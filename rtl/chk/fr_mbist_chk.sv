@@ -28,7 +28,7 @@ module fr_mbist_chk (
   // checks start at the first reset, since the state before it is random
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(negedge rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen_q <= 1'b1;
   wire checking = rst_n && reset_seen_q;
 
   // one operation per cycle, no bubble inside a program

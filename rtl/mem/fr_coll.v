@@ -220,6 +220,7 @@ module fr_coll (
       .PHYS_W   (PHYS_W),
       .PCOL_BITS(PCOL_BITS)
   ) u_skip (
+      .clk     (clk),
       .c0_valid(c0_valid),
       .c0      (c0),
       .c1_valid(c1_valid),

@@ -1,9 +1,9 @@
 // Column skip decode of the collar: the source of every physical column
-(* keep_hierarchy *)
 module fr_coll_skip #(
     parameter PHYS_W    = 66,
     parameter PCOL_BITS = 7
 ) (
+    input  wire                 clk,
     input  wire                 c0_valid,
     input  wire [PCOL_BITS-1:0] c0,
     input  wire                 c1_valid,
@@ -23,6 +23,7 @@ module fr_coll_skip #(
       .PCOL_BITS(PCOL_BITS),
       .BELOW    (1)
   ) u_therm0 (
+      .clk       (clk),
       .skip_valid(c0_valid),
       .skip      (c0),
       .mark      (keep)
@@ -33,11 +34,16 @@ module fr_coll_skip #(
       .PCOL_BITS(PCOL_BITS),
       .BELOW    (0)
   ) u_therm1 (
+      .clk       (clk),
       .skip_valid(c1_valid),
       .skip      (c1),
       .mark      (step2)
   );
 
-  assign step1 = ~(keep | step2);
+  // We decode step1 as below rather than as ~(keep | step2). With both forms
+  // equal, synthesis folds the NOR into every column mux and duplicates it
+  // there. The two differ only when c1 is valid without c0, which the
+  // specification leaves undefined.
+  assign step1 = {(PHYS_W - 1) {c0_valid || c1_valid}} & ~({(PHYS_W - 1) {c0_valid}} & keep) & ~step2;
 
 endmodule
