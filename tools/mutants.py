@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw them into the table, or run each against its test on a copy."""
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv/mutants.tsv"
+WORK = ROOT / "build/mutants"
+UNIT_DIRS = ["rtl/scan", "rtl/mem", "rtl/tap", "rtl/top", "rtl/wrap"]
+SKIP_FILES = {"fr_cg.v", "fr_ram.v", "fr_ram_array.v"}
+COLUMNS = ["id", "kind", "file", "line", "old", "new", "test", "waiver"]
+RUN_TIMEOUT = 1500
+
+# Fixed operator list, tried in a seeded order; the first that applies is used.
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("band-bor", r"(?<=[\w)\]}] )&(?= [\w({~!])", "|"),
+    ("bor-band", r"(?<=[\w)\]}] )\|(?= [\w({~!])", "&"),
+    ("xor-or", r"(?<=[\w)\]}] )\^(?= [\w({~!])", "|"),
+    ("add-sub", r"(?<=[\w)\]}] )\+(?= [\w({'])", "-"),
+    ("sub-add", r"(?<=[\w)\]}] )-(?= [\w({'])", "+"),
+    ("lt-le", r"(?<=[\w)\]}] )<(?= [\w({'])", "<="),
+    ("gt-ge", r"(?<=[\w)\]}] )>(?= [\w({'])", ">="),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-inv", r"~(?=[\w(])", ""),
+]
+
+# A line is control when it is a condition, sets a one-bit flag, or drives a state,
+# handshake, enable, count or mode signal; everything else is data path.
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|<= 1'b|= 1'b|state|valid|start|done|busy|enable|_en\b|go\b|live|phase|ready|req|"
+    r"ack|hold|commit|count|pending|refuse|update|config|resync|last|first|fail|flag|mode|sel\b"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(//|input|output|inout|reg\b|wire\s+[^=]*;|integer|localparam|parameter|module|endmodule|"
+    r"function|endfunction|task|`|\.|\)|end\b|begin|generate|endgenerate|genvar|always|initial|else\s*begin|"
+    r"for\s*\(|.*rst_n)"
+)
+
+
+def expression_start(text):
+    """Index where the expression part of a statement begins (after its assignment)."""
+    match = re.search(r"(<=|(?<![=!<>])=(?!=))", text)
+    if re.match(r"\s*(if|else if|case)\b", text) or not match:
+        return 0
+    return match.end()
+
+
+def apply_operator(text, order):
+    start = expression_start(text)
+    for name, pattern, replacement in order:
+        match = re.compile(pattern).search(text, start)
+        if match:
+            return name, text[:match.start()] + replacement + text[match.end():]
+    return None, None
+
+
+def candidates():
+    lines = []
+    for folder in UNIT_DIRS:
+        for path in sorted((ROOT / folder).glob("*.v")):
+            if path.name in SKIP_FILES:
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                code = text.split("//")[0].rstrip()
+                if not code.strip() or SKIP_LINE.match(code):
+                    continue
+                if apply_operator(code, OPERATORS)[0] is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                lines.append((kind, path.relative_to(ROOT).as_posix(), number, code.strip()))
+    return lines
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for text in TABLE.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        if fields[0] == "id":
+            continue
+        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows):
+    header = [
+        "# Deliberate test bugs: one-line RTL faults, each applied by tools/mutants.py to a copy of the",
+        "# tree and run against its test. They are never a switch in the product. Rows are only added",
+        "# by later draws, and a row leaves only if it does not build or its line is gone.",
+        "\t".join(COLUMNS),
+    ]
+    body = ["\t".join(str(row.get(c, "")) for c in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(header + body) + "\n")
+
+
+def shuffled(items, seed, count):
+    """shuf with a fixed random source, so a draw can be repeated."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / f"random_{seed}.bin"
+    source.write_bytes(random.Random(seed).randbytes(1 << 16))
+    text = "\n".join("\t".join(str(f) for f in item) for item in items) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"], input=text,
+                         capture_output=True, text=True, check=True).stdout
+    return [line.split("\t", 3) for line in out.splitlines()]
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates() if (c[1], c[3]) not in taken]
+    picked = []
+    for kind in ("control", "data"):
+        share = count // 2 if kind == "control" else count - count // 2
+        picked += shuffled([c for c in pool if c[0] == kind], seed, share)
+    rng = random.Random(seed)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for kind, path, number, old in picked:
+        order = OPERATORS[:]
+        rng.shuffle(order)
+        _, new = apply_operator(old, order)
+        rows.append({"id": f"M{next_id:02d}", "kind": kind, "file": path, "line": number, "old": old,
+                     "new": new.strip(), "test": "", "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+def make_copy(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build*")
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not hits:
+        return None
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return copy
+
+
+def run_one(row):
+    copy = make_copy(row)
+    if copy is None:
+        return row, "line gone", ""
+    if not row["test"]:
+        return row, "no test", ""
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-f", "rtl/fr_top.f", "--top-module", "fr_top"],
+                          cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "no build", lint.stderr[-400:]
+    env = dict(os.environ, FR_BUILD_DIR=str(copy / "build"), FR_COVERAGE="0")
+    report = copy / "result.xml"
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist",
+               f"--junitxml={report}"] + row["test"].split()
+    try:
+        result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
+                                timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "time-out", ""
+    if result.returncode == 0:
+        return row, "survived", ""
+    try:
+        root = ET.parse(report).getroot()
+        failures = sum(int(s.get("failures", 0)) for s in root.iter("testsuite"))
+        errors = sum(int(s.get("errors", 0)) for s in root.iter("testsuite"))
+    except (ET.ParseError, FileNotFoundError):
+        return row, "no result", result.stdout[-400:]
+    if failures:
+        return row, "killed", ""
+    return row, "error", result.stdout[-400:]
+
+
+def run(jobs, only):
+    rows = [row for row in read_table() if not only or row["id"] in only]
+    if not rows:
+        print("no mutants in the table")
+        return 1
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    counts = {}
+    bad = 0
+    waived = 0
+    for row, outcome, detail in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+        note = ""
+        if outcome == "survived" and row["waiver"]:
+            waived += 1
+            note = f" (waived: {row['waiver']})"
+        elif outcome != "killed":
+            bad += 1
+        print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}  [{row['test']}]")
+        if detail:
+            print("   " + detail.replace("\n", "\n   "))
+    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    if waived > 2:
+        print(f"{waived} survivors waived, more than 2")
+        bad += 1
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run", "list"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", os.cpu_count() or 2)))
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args.count, args.seed)
+        return 0
+    if args.action == "list":
+        counts = {}
+        for kind, *_ in candidates():
+            counts[kind] = counts.get(kind, 0) + 1
+        print(counts)
+        return 0
+    return run(args.jobs, args.only)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
