@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILDS := fr_top fr_top_nocmp fr_top_reload fr_top_norow
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test coverage formal mutants synth model regcheck clean
+.PHONY: all lint elab test regression coverage formal mutants synth model regcheck clean
 
 all: lint elab test
 
@@ -30,9 +30,18 @@ elab:
 	done
 
 JOBS ?= $(shell nproc)
+FR_BUILD_DIR ?= $(CURDIR)/build/sim
+export FR_BUILD_DIR
+PYTEST := $(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup
 
+# every run writes line, branch and user coverage to $(FR_BUILD_DIR)/coverage for make coverage
 test:
-	$(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup $(PYTEST_ARGS) dv/tests
+	rm -rf $(FR_BUILD_DIR)/coverage
+	FR_COVERAGE=1 $(PYTEST) -m "not regression" $(PYTEST_ARGS) dv/tests
+
+# the memory tests on the default memory list, about an hour on 8 cores (README)
+regression:
+	$(PYTEST) -m regression $(PYTEST_ARGS) dv/tests
 
 coverage:
 	$(PYTHON) tools/coverage.py

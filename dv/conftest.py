@@ -27,3 +27,7 @@ def pytest_collection_modifyitems(config, items):
 
     for item in items:
         item.add_marker(pytest.mark.xdist_group(_build_group(item)))
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "regression: long runs outside CI, run by make regression")

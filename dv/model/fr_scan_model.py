@@ -189,6 +189,11 @@ class Geometry:
     def ring_frame_words(self):
         return -(-self.frame // WORD_BITS)
 
+    @property
+    def stride(self):
+        """Ring stride S: the frame itself from 128 bits up, else its frame rounded up to words."""
+        return self.frame if self.frame >= PACE_BITS else WORD_BITS * self.ring_frame_words
+
     def payload_bits(self):
         # bits the nodes consume from one PATTERN
         return sum((self.configs[n].warmup + self.configs[n].shifts) * self.configs[n].width for n in self.enabled)
@@ -218,6 +223,44 @@ def config_reject_reason(configs, has_compare=True):
     if geometry.pattern_words > 0xFFFF:
         return "pattern length"
     return None
+
+
+# ring-side CONFIG
+
+def ring_config_common(geometry):
+    """Common word: N, then the stride as words and bits."""
+    stride = geometry.stride
+    return ((geometry.frames & 0x1FFFF) | ((stride >> 5) & 0x1F) << 17 | (stride & 31) << 22)
+
+
+def ring_config_geometry(geometry, node):
+    """Geometry word of one node position: span P + C, prefix as words and bits, rank; zero when disabled."""
+    cfg = geometry.configs[node]
+    if not cfg.enabled:
+        return 0
+    prefix = geometry.prefix[node]
+    return (((cfg.warmup + cfg.shifts) & 0x1FFFF) | ((prefix >> 5) & 0x1F) << 17 | (prefix & 31) << 22
+            | (geometry.rank[node] & 0x1F) << 27)
+
+
+def ring_config_payload(configs):
+    """Payload of a CONFIG as the head forwards it: the common word, then per node its CONFIG and geometry words."""
+    geometry = Geometry(configs)
+    words = [ring_config_common(geometry)]
+    for node, cfg in enumerate(geometry.configs):
+        words += [cfg.encode(), ring_config_geometry(geometry, node)]
+    return words
+
+
+def ring_config_words(words):
+    """A pad CONFIG packet on the ring: the pad header and trailer around the ring-side payload."""
+    configs = [NodeConfig.decode(w) for w in words[1:-1]]
+    return [words[0]] + ring_config_payload(configs) + [words[-1]]
+
+
+def pad_config_payload(ring_payload):
+    """What the tail returns from a ring-side CONFIG payload: the CONFIG words alone."""
+    return list(ring_payload[1::2])
 
 
 # bit streams

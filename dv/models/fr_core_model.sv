@@ -22,7 +22,6 @@ module fr_core_model #(
   reg [7:0] defect_position = 8'd0;
 
   reg [CHAIN_LEN-1:0] cells[0:CHAINS-1];
-  reg [CHAIN_LEN-1:0] captured[0:CHAINS-1];
 
   // flat view for the tests, chain c at bits c * CHAIN_LEN up
   wire [CHAINS*CHAIN_LEN-1:0] contents;
@@ -51,17 +50,14 @@ module fr_core_model #(
     capture_constant = ((CORE_INDEX * 13 + chain * 7 + position * 3) % 5) < 2;
   endfunction
 
-  // capture function, mirrored by the transaction model
-  always @(*) begin
-    for (int chain = 0; chain < CHAINS; chain++) begin
-      for (int position = 0; position < CHAIN_LEN; position++) begin
-        captured[chain][position] = cells[chain][position]
-            ^ cells[(chain+1)%CHAINS][(position+1)%CHAIN_LEN]
-            ^ (cells[(chain+5)%CHAINS][(position+3)%CHAIN_LEN] & cells[(chain+17)%CHAINS][position])
-            ^ capture_constant(chain, position);
-      end
-    end
-  end
+  // capture function, mirrored by the transaction model; evaluated only at a capture, since a
+  // combinational copy of all 1,024 cells costs more simulation time than the whole design
+  function automatic bit captured(input integer chain, input integer position);
+    captured = cells[chain][position]
+        ^ cells[(chain+1)%CHAINS][(position+1)%CHAIN_LEN]
+        ^ (cells[(chain+5)%CHAINS][(position+3)%CHAIN_LEN] & cells[(chain+17)%CHAINS][position])
+        ^ capture_constant(chain, position);
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -82,8 +78,10 @@ module fr_core_model #(
       if (capture || cycle - last_capture < 4) collision_errors <= collision_errors + 1;
       if (cycle - last_capture < capture_gap) capture_gap <= cycle - last_capture;
     end else if (capture) begin
-      for (int chain = 0; chain < CHAINS; chain++) cells[chain] <= captured[chain];
-      if (defect) cells[defect_chain][defect_position] <= !captured[defect_chain][defect_position];
+      for (int chain = 0; chain < CHAINS; chain++)
+      for (int position = 0; position < CHAIN_LEN; position++)
+      cells[chain][position] <= captured(chain, position);
+      if (defect) cells[defect_chain][defect_position] <= !captured(defect_chain, defect_position);
       // X sources take a value nobody can predict
       cells[X_CHAIN_A][X_CELL_A] <= 1'($urandom);
       cells[X_CHAIN_B][X_CELL_B] <= 1'($urandom);

@@ -34,19 +34,19 @@ module fr_ram_array #(
     end
   end
 
-  always @(*) begin
-    stuck_mask  = {WIDTH{1'b0}};
-    stuck_value = {WIDTH{1'b0}};
-    for (f = 0; f < FAULTS; f = f + 1)
-    if (fault_enable[f] && fault_addr[f] == addr && fault_bit[f] < WIDTH) begin
-      stuck_mask  = stuck_mask | ({{(WIDTH - 1) {1'b0}}, 1'b1} << fault_bit[f]);
-      stuck_value = stuck_value | ({{(WIDTH - 1) {1'b0}}, fault_value[f]} << fault_bit[f]);
-    end
-  end
-
+  // the stuck cells are looked up at a read only, which keeps the model out of every settle
   always @(posedge clk) begin
     if (en && we) mem[addr] <= wdata;
-    if (en && !we) rdata <= (mem[addr] & ~stuck_mask) | stuck_value;
+    if (en && !we) begin
+      stuck_mask  = {WIDTH{1'b0}};
+      stuck_value = {WIDTH{1'b0}};
+      for (f = 0; f < FAULTS; f = f + 1)
+      if (fault_enable[f] && fault_addr[f] == addr && fault_bit[f] < WIDTH) begin
+        stuck_mask  = stuck_mask | ({{(WIDTH - 1) {1'b0}}, 1'b1} << fault_bit[f]);
+        stuck_value = stuck_value | ({{(WIDTH - 1) {1'b0}}, fault_value[f]} << fault_bit[f]);
+      end
+      rdata <= (mem[addr] & ~stuck_mask) | stuck_value;
+    end
   end
 
 endmodule

@@ -1,7 +1,7 @@
 """TAP and segment-network driver on cocotbext-jtag."""
 import logging
 
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 
 IR_IDCODE = 0b0001
@@ -114,6 +114,43 @@ class FrJtag:
         self.dut.trst_n.value = 1
         await Timer(self.period_ns, unit="ns")
         self.after_tap_reset()
+
+    async def trst_then_dr(self, width, low_cycles=4):
+        """Pulse trst_n with TCK running, then a DR scan under the reset instruction whose first TCK rising
+        edge comes half a period after trst_n rises. Returns (captured DR, tdo_en low throughout the pulse).
+
+        The edges are driven here rather than by the driver, whose first edge after a reset carries TMS
+        high and so would pass unnoticed if the TAP missed it.
+        """
+        dut = self.dut
+        self.driver.clock_gated = True
+        dut.tms.value = 1
+        await FallingEdge(dut.tck)
+        dut.trst_n.value = 0
+        tdo_en_low = True
+        for _ in range(low_cycles):
+            await FallingEdge(dut.tck)
+            tdo_en_low &= dut.tdo_en.value == 0
+        self.after_tap_reset()
+        # Test-Logic-Reset, Run-Test/Idle, Select-DR, Capture-DR, then width shifts, Exit1, Update, Idle
+        tms = [0, 1, 0, 0] + [0] * (width - 1) + [1, 1, 0]
+        captured = 0
+        for edge, level in enumerate(tms):
+            dut.tms.value = level
+            if edge == 0:
+                dut.trst_n.value = 1
+            await ReadOnly()
+            # edges 4 to 3 + width shift bits 0 up out of TDO, which changed on the falling edge before
+            if 4 <= edge < 4 + width:
+                try:
+                    bit = int(dut.tdo.value)
+                except ValueError:
+                    bit = 0
+                captured |= bit << (edge - 4)
+            await FallingEdge(dut.tck)
+        self.driver.tx_fsm.state = "RUN_TEST_IDLE"
+        self.driver.clock_gated = False
+        return captured, tdo_en_low
 
     def after_tap_reset(self):
         self.driver.tx_fsm.reset_state()

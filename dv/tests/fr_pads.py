@@ -1,11 +1,10 @@
 # Pad driver, tail monitor and model checks for the scan tests on fr_tb
 import os
 import random
-from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
 import fr_runner
 from model.fr_scan_model import WORD_MASK, ScanModel, crc16, decode_header
@@ -25,33 +24,112 @@ def to_int(handle):
         return None
 
 
+class PadLog:
+    """Read-only view of one of the pad model's logs, read through the simulator on demand."""
+
+    def __init__(self, length, item):
+        self._length = length
+        self._item = item
+
+    def __len__(self):
+        return self._length()
+
+    def __getitem__(self, index):
+        if isinstance(index, slice):
+            return [self._item(i) for i in range(*index.indices(len(self)))]
+        if index < 0:
+            index += len(self)
+        if not 0 <= index < len(self):
+            raise IndexError(index)
+        return self._item(index)
+
+    def __iter__(self):
+        return iter(self[:])
+
+
 class ScanBench:
+    """Scan traffic through the pad model of fr_tb, checked against the transaction model.
+
+    The pad model offers the queued words, logs what is accepted and returned and checks the reset rules
+    every cycle, so Python wakes only when a wait ends.
+    """
+
     def __init__(self, dut, gaps=0.0, seed=1, chain_len=None, num_nodes=None, has_compare=True):
         self.dut = dut
+        self.pads = dut.u_pads
         self.num_nodes = num_nodes or env_int("FR_NUM_NODES", 16)
         self.chain_len = chain_len or env_int("FR_CHAIN_LEN", 16)
-        self.rng = random.Random(seed)
-        self.gaps = gaps
+        self._rng = random.Random(seed)
+        self._gaps = gaps
         self.model = ScanModel(self.num_nodes, self.chain_len, NUM_DOMAINS, has_compare)
-        self.queue = deque()
-        self.out = []
         self.expected = []
-        self.accepted = []
-        self.cycle = 0
-        self.high_samples = 0
-        self.last_requests = 0
-        self.request_log = []
         self.in_reset = True
-        self.drop_offer = False
-        self.reset_violations = []
-        self.ready_seen_after_reset = None
         self.core_shifts = [0] * self.num_nodes
+        self.depth = 1 << 18
+        self._tx_count = 0
+        self._rx_base = 0
+        self._out = []
+        self._out_read = 0
+        self._ready_base = 0
+        self.accepted = PadLog(lambda: int(self.pads.accepted.value), lambda i: int(self.pads.accept_cycle[i].value))
+        self.request_log = PadLog(lambda: min(4096, int(self.pads.req_count.value)), lambda i: (
+            int(self.pads.req_cycle[i].value), int(self.pads.req_domain[i].value), int(self.pads.req_pulses[i].value)))
+
+    # pad model settings
+    @property
+    def gaps(self):
+        return self._gaps
+
+    @gaps.setter
+    def gaps(self, value):
+        self._gaps = value
+        self.pads.gap_threshold.value = min(65536, int(round(value * 65536)))
+
+    @property
+    def rng(self):
+        return self._rng
+
+    @rng.setter
+    def rng(self, value):
+        # the gap draws follow the bench's random source
+        self._rng = value
+        self.pads.draw_state.value = value.getrandbits(32) | 1
+
+    @property
+    def cycle(self):
+        return int(self.pads.cycle.value)
+
+    def offer_cycle(self, index):
+        """Cycle in which queued word index (counted over every word submitted) was first offered."""
+        return int(self.pads.offer_cycle[index].value)
+
+    @property
+    def queue(self):
+        """The words still to be offered, as a range over the pad model's queue."""
+        return range(int(self.pads.tx_next.value), self._tx_count)
+
+    @property
+    def out(self):
+        """Words returned since the last reset, read from the pad model as they come."""
+        count = int(self.pads.rx_count.value)
+        while self._out_read < count:
+            self._out.append(int(self.pads.rx_words[self._out_read].value))
+            self._out_read += 1
+        return self._out[self._rx_base:count]
+
+    @property
+    def ready_seen_after_reset(self):
+        seen = int(self.pads.ready_seen.value)
+        return seen or None
+
+    @property
+    def reset_violations(self):
+        count = int(self.pads.reset_violations.value)
+        return [int(self.pads.first_violation.value)] * count if count else []
 
     # setup
     async def start(self):
         dut = self.dut
-        dut.in_valid.value = 0
-        dut.in_data.value = 0
         dut.mem_en.value = 0
         dut.mem_we.value = 0
         dut.mem_addr.value = 0
@@ -59,19 +137,32 @@ class ScanBench:
         dut.tck.value = 0
         dut.tms.value = 1
         dut.tdi.value = 0
-        dut.trst_n.value = 0
-        dut.rst_n.value = 0
+        dut.trst_n.value = 1
+        dut.rst_n.value = 1
         # models keep their settings from test to test
         for d in range(NUM_DOMAINS):
             self.clkctl(d).mode.value = 0
             self.clkctl(d).delay.value = 0
         for n in range(self.num_nodes):
             self.core(n).defect.value = 0
-        # reset goes low before the first clock edge so that no checker samples random state
+        # the pad model starts empty; the clock is stopped between tests, so nothing races these writes
+        pads = self.pads
+        for name in ("tx_count", "tx_next", "accepted", "rx_count", "rx_target", "req_count", "reset_violations",
+                     "high_samples", "ready_seen", "quiet_run"):
+            getattr(pads, name).value = 0
+        pads.first_violation.value = -1
+        pads.quiet_target.value = 1 << 30
+        pads.drop.value = 0
+        pads.in_valid.value = 0
+        self.gaps = self._gaps
+        self.rng = self._rng
+        # both resets fall, as edges, before the first clock edge, so that no checker samples random state
         dut.clk.value = 0
         await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        dut.trst_n.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
-        cocotb.start_soon(self._pads())
         await self.reset()
 
     async def reset(self, cycles=4):
@@ -83,14 +174,13 @@ class ScanBench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
-        # a word offered when reset came is not offered again
-        self.drop_offer = True
-        self.queue.clear()
+        # a word offered when reset came is not offered again, and the queue is dropped
+        self.pads.drop_to.value = self._tx_count
+        self.pads.drop.value = 1
         self.model.reset()
         self.expected = []
-        self.out = []
+        self._rx_base = int(self.pads.rx_count.value)
         self.load_cores()
-        self.ready_seen_after_reset = None
 
     def load_cores(self):
         for n in range(self.num_nodes):
@@ -115,75 +205,35 @@ class ScanBench:
     def clkctl(self, d):
         return self.dut.g_domain[d].u_clkctl
 
-    # pads, one coroutine for both directions
-    async def _pads(self):
-        dut = self.dut
-        current = None
-        while True:
-            await FallingEdge(dut.clk)
-            self.cycle += 1
-            if self.drop_offer:
-                current = None
-                self.drop_offer = False
-            if current is None and self.queue and self.rng.random() >= self.gaps:
-                current = self.queue[0]
-            if current is not None:
-                dut.in_valid.value = 1
-                dut.in_data.value = current
-            else:
-                dut.in_valid.value = 0
-            await ReadOnly()
-            ready = to_int(dut.in_ready)
-            out_valid = to_int(dut.out_valid)
-            requests = to_int(dut.cap_req) or 0
-            rising = requests & ~self.last_requests
-            self.last_requests = requests
-            if rising:
-                pulses = to_int(dut.cap_pulses) or 0
-                for d in range(NUM_DOMAINS):
-                    if rising >> d & 1:
-                        self.request_log.append((self.cycle, d, (pulses >> (2 * d) & 3) + 1))
-            if to_int(dut.rst_n) != 1:
-                self.high_samples = 0
-                if ready or out_valid or to_int(dut.scan_en) != 1 or to_int(dut.cap_req) or to_int(dut.core_shift):
-                    self.reset_violations.append(self.cycle)
-            else:
-                self.high_samples += 1
-                # rst_n rose before sample 1; the logic leaves reset on the second edge after that
-                if ready and self.high_samples <= 2:
-                    self.reset_violations.append(self.cycle)
-                if ready and self.ready_seen_after_reset is None:
-                    self.ready_seen_after_reset = self.high_samples
-            if out_valid and not self.in_reset:
-                self.out.append(to_int(dut.out_data))
-            if current is not None and ready:
-                self.queue.popleft()
-                self.accepted.append(self.cycle)
-                current = None
-
     # traffic
     def submit(self, words, model=True):
         """Queue words on the pads and their expected returned packets."""
         returned = self.model.feed(words) if model else []
         self.expected += returned
-        self.queue.extend(w & WORD_MASK for w in words)
+        assert self._tx_count + len(words) <= self.depth, "pad model queue full"
+        for word in words:
+            self.pads.tx_words[self._tx_count].value = word & WORD_MASK
+            self._tx_count += 1
+        self.pads.tx_count.value = self._tx_count
         return returned
 
+    async def _until(self, signal, cycles):
+        """Wait until signal is high, at most cycles clk cycles; returns whether it rose."""
+        if signal.value != 1:
+            await First(RisingEdge(signal), Timer(cycles * CLK_PS, unit="ps"))
+        return signal.value == 1
+
     async def wait_sent(self, timeout=20000):
-        for _ in range(timeout):
-            if not self.queue:
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"pads still hold {len(self.queue)} words after {timeout} cycles")
+        # the queue count reaches the model at the next clk edge
+        await RisingEdge(self.dut.clk)
+        if not await self._until(self.pads.tx_empty, timeout):
+            raise AssertionError(f"pads still hold {len(self.queue)} words after {timeout} cycles")
 
     async def wait_returned(self, timeout=4000):
         total = sum(len(p.words) for p in self.expected)
-        idle = 0
-        while len(self.out) < total:
-            await RisingEdge(self.dut.clk)
-            idle += 1
-            if idle > timeout:
-                break
+        self.pads.rx_target.value = self._rx_base + total
+        await RisingEdge(self.dut.clk)
+        await self._until(self.pads.rx_reached, timeout)
         self.check_returned()
 
     async def exchange(self, words, timeout=4000):
@@ -197,21 +247,18 @@ class ScanBench:
         await self.wait_sent(timeout * 4)
         if check:
             await self.wait_returned(timeout)
-        high = 0
-        count = len(self.out)
-        for _ in range(timeout):
-            await RisingEdge(self.dut.clk)
-            idle = to_int(self.dut.scan_en) == 1 and len(self.out) == count
-            count = len(self.out)
-            high = high + 1 if idle else 0
-            if high >= cycles:
-                break
+        pads = self.pads
+        await FallingEdge(self.dut.clk)
+        pads.quiet_target.value = cycles
+        pads.quiet_restart.value = 1
+        await RisingEdge(self.dut.clk)
+        await self._until(pads.quiet_reached, timeout)
+        pads.quiet_target.value = 1 << 30
         if check:
             self.check_returned()
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        await Timer(count * CLK_PS, unit="ps")
 
     # checks
     def check_returned(self):
@@ -224,11 +271,12 @@ class ScanBench:
                 expected_words.append(word)
                 unknown.append(mask)
                 where.append((index, opcode, offset, len(returned.words)))
+        out = self.out
         problems = []
         for i, (word, mask) in enumerate(zip(expected_words, unknown)):
-            if i >= len(self.out):
+            if i >= len(out):
                 break
-            seen = self.out[i]
+            seen = out[i]
             if seen is None or (seen ^ word) & ~mask & WORD_MASK:
                 index, opcode, offset, length = where[i]
                 problems.append(f"packet {index} (opcode {opcode}, {length} words) word {offset}: "
@@ -238,15 +286,15 @@ class ScanBench:
         position = 0
         for returned in self.expected:
             length = len(returned.words)
-            seen = self.out[position:position + length]
+            seen = out[position:position + length]
             position += length
             if len(seen) == length and None not in seen:
                 own = crc16(seen[:-1])
                 if own != seen[-1] & 0xFFFF:
                     problems.append(f"returned packet {seen[0]:08x}: trailer CRC {seen[-1] & 0xFFFF:04x}, "
                                     f"its words give {own:04x}")
-        if len(self.out) != len(expected_words):
-            problems.append(f"tail returned {len(self.out)} words, expected {len(expected_words)}")
+        if len(out) != len(expected_words):
+            problems.append(f"tail returned {len(out)} words, expected {len(expected_words)}")
         if problems:
             self.dump()
         assert not problems, "returned stream differs from the model:\n  " + "\n  ".join(problems[:12])
@@ -298,39 +346,25 @@ class ScanBench:
 
 
 def build_path(name):
-    return fr_runner.Path(os.environ.get("FR_BUILD_DIR", str(fr_runner.ROOT / "build" / "vscan"))) / name
+    return fr_runner.BUILD / name
 
 
 def run_module(build_dir, toplevel, module, seed=1, testcase=None, extra_env=None):
-    """fr_runner.run with the toplevel language given, which a fresh runner needs."""
-    from cocotb_tools.runner import get_runner
+    """fr_runner.run, kept for the tests that call it by this name."""
+    return fr_runner.run(build_dir, toplevel, module, seed=seed, testcase=testcase, extra_env=extra_env)
 
-    return get_runner("verilator").test(
-        test_module=module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=extra_env or {},
-        results_xml=str(fr_runner.Path(build_dir) / f"results_{module}.xml"),
-    )
+
+# The scan tests never touch the memories, and the repair analyzers of wide memories cost more simulation
+# time per cycle than the rest of the design, so their builds carry one 16 x 4 x 8 memory per group.
+SCAN_MEM_LIST = [0x0008_2010, 0x0208_2010, 0x0408_2010, 0x0608_2010]
 
 
 def run_cocotb(module, name, num_nodes=16, build="default", testcase=None, chain_len=16, seed=1):
     """Build fr_tb and run one cocotb module; fails when any cocotb test fails."""
-    from cocotb_tools.runner import get_results
-
-    os.environ.setdefault("FR_BUILD_DIR", str(fr_runner.ROOT / "build" / "vscan"))
-    fr_runner.BUILD = fr_runner.Path(os.environ["FR_BUILD_DIR"])
+    mem_list = sum(entry << (32 * index) for index, entry in enumerate(SCAN_MEM_LIST))
     build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
-                                parameters={"NUM_NODES": num_nodes, "CHAIN_LEN": chain_len})
-    results = run_module(build_dir, "fr_tb", module, seed=seed, testcase=testcase,
-                         extra_env={"FR_NUM_NODES": str(num_nodes), "FR_CHAIN_LEN": str(chain_len),
-                                    "FR_BUILD_NAME": build})
-    total, failed = get_results(results)
-    assert total > 0, f"{module}: no cocotb test ran"
-    assert failed == 0, f"{module}: {failed} of {total} cocotb tests failed"
-
+                                parameters={"NUM_NODES": num_nodes, "CHAIN_LEN": chain_len,
+                                            "NUM_MEMS": len(SCAN_MEM_LIST), "MEM_LIST": f"512'h{mem_list:0128x}"})
+    fr_runner.run_checked(build_dir, "fr_tb", module, seed=seed, testcase=testcase,
+                          extra_env={"FR_NUM_NODES": str(num_nodes), "FR_CHAIN_LEN": str(chain_len),
+                                     "FR_BUILD_NAME": build})

@@ -1,11 +1,19 @@
 """Build and run cocotb tests on Verilator from the project file lists."""
+import fcntl
+import hashlib
+import json
 import os
+import re
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = Path(os.environ.get("FR_BUILD_DIR", ROOT / "build"))
+BUILD = Path(os.environ.get("FR_BUILD_DIR", ROOT / "build" / "sim"))
+
+# FR_COVERAGE=1 builds with line, branch and user coverage and has every run write its own data file
+COVERAGE = os.environ.get("FR_COVERAGE", "") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # file lists of the four shipped builds
 BUILDS = {
@@ -21,6 +29,7 @@ TB_MODELS = [
     "dv/models/fr_core_model.sv",
     "dv/models/fr_clkctl_model.sv",
     "dv/models/fr_otp_model.sv",
+    "dv/models/fr_pad_model.sv",
 ]
 
 
@@ -47,7 +56,7 @@ def read_filelist(path):
 
 
 def verilator_args():
-    return [
+    args = [
         "--assert",
         "--x-assign", "unique",
         "--x-initial", "unique",
@@ -56,10 +65,15 @@ def verilator_args():
         "-Wno-style",
         "--timescale", "1ns/1ps",
     ]
+    return args + (COVERAGE_ARGS if COVERAGE else [])
 
 
 def build(name, toplevel, build="default", extra_sources=(), parameters=None, tb_models=True, bind_checkers=True):
-    """Build one simulator and return its build directory."""
+    """Build one simulator and return its build directory.
+
+    Tests on several workers may share a build: the first builds it under a lock and the others find its
+    stamp up to date.
+    """
     sources, includes, defines = read_filelist(BUILDS[build])
     if tb_models:
         sources = [s for s in sources if s.name != "fr_ram_array.v"]
@@ -68,24 +82,71 @@ def build(name, toplevel, build="default", extra_sources=(), parameters=None, tb
         sources += read_filelist("rtl/fr_chk.f")[0]
     sources += [ROOT / s for s in extra_sources]
     build_dir = BUILD / name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=includes,
-        defines=defines,
-        parameters=parameters or {},
-        hdl_toplevel=toplevel,
-        build_args=verilator_args(),
-        build_dir=build_dir,
-        always=False,
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+    args = verilator_args()
+    stamp = build_dir / "build.stamp"
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        # Verilator and make redo the whole build when called again, so an unchanged build is skipped here
+        digest = build_digest(toplevel, sources, includes, defines, parameters or {}, args)
+        if stamp.exists() and stamp.read_text() == digest and (build_dir / toplevel).exists():
+            return build_dir
+        stamp.unlink(missing_ok=True)
+        get_runner("verilator").build(
+            sources=sources,
+            includes=includes,
+            defines=defines,
+            parameters=parameters or {},
+            hdl_toplevel=toplevel,
+            build_args=args,
+            build_dir=build_dir,
+            always=False,
+        )
+        stamp.write_text(digest)
     return build_dir
 
 
-def run(build_dir, toplevel, test_module, seed=1, testcase=None, extra_env=None):
-    """Run cocotb tests from random initial state; return the results file."""
-    runner = get_runner("verilator")
-    return runner.test(
+def build_digest(toplevel, sources, includes, defines, parameters, args):
+    """Hash of everything a build reads: its options and the text of its sources and include files."""
+    digest = hashlib.sha256(json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in includes],
+                                        {k: str(v) for k, v in defines.items()},
+                                        {k: str(v) for k, v in parameters.items()}, args]).encode())
+    files = list(sources)
+    for folder in includes:
+        files += sorted(Path(folder).glob("*"))
+    for path in files:
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
+
+
+def coverage_file(build_dir, label):
+    """$FR_BUILD_DIR/coverage/<build>_<test>.dat, the names flattened to one file name."""
+    path = Path(build_dir).resolve()
+    build_name = str(path.relative_to(BUILD.resolve())) if path.is_relative_to(BUILD.resolve()) else path.name
+    stem = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{build_name}_{label}")
+    folder = BUILD / "coverage"
+    folder.mkdir(parents=True, exist_ok=True)
+    return folder / f"{stem}.dat"
+
+
+def plusargs(build_dir, label, seed=1):
+    """Random initial state from the seed, and the coverage file when coverage is on."""
+    args = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        args.append(f"+verilator+coverage+file+{coverage_file(build_dir, label)}")
+    return args
+
+
+def run(build_dir, toplevel, test_module, seed=1, testcase=None, extra_env=None, label=None, extra_plusargs=()):
+    """Run cocotb tests from random initial state; return the results file.
+
+    label names the run's results and coverage files; it defaults to the module and test names, so runs
+    of one build side by side keep their own files.
+    """
+    if label is None:
+        names = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
+        label = "_".join([test_module] + list(names))
+    return get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
@@ -93,7 +154,15 @@ def run(build_dir, toplevel, test_module, seed=1, testcase=None, extra_env=None)
         test_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs(build_dir, label, seed) + list(extra_plusargs),
         extra_env=extra_env or {},
-        results_xml=str(Path(build_dir) / f"results_{test_module}.xml"),
+        results_xml=str(Path(build_dir) / f"results_{label}.xml"),
     )
+
+
+def run_checked(build_dir, toplevel, test_module, **kwargs):
+    """run() and fail unless at least one cocotb test ran and none failed."""
+    total, failed = get_results(run(build_dir, toplevel, test_module, **kwargs))
+    assert total > 0, f"{test_module}: no cocotb test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
+    return total

@@ -1,5 +1,4 @@
 """The OTP model alone: burn window, sense timing and the error counters the fuse tests rely on."""
-from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -92,11 +91,4 @@ async def test_burn_sense_errors(dut):
 def test_otp_model():
     build_dir = fr_runner.build("vmem/otp_model", "fr_otp_model", tb_models=False, bind_checkers=False,
                                 extra_sources=["dv/models/fr_otp_model.sv"])
-    from cocotb_tools.runner import get_results, get_runner
-
-    results = get_runner("verilator").test(
-        test_module="test_mem_otp_model", hdl_toplevel="fr_otp_model", hdl_toplevel_lang="verilog",
-        build_dir=build_dir, test_dir=build_dir, seed=1, plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(Path(build_dir) / "results.xml"))
-    total, failed = get_results(results)
-    assert total > 0 and failed == 0
+    fr_runner.run_checked(build_dir, "fr_otp_model", "test_mem_otp_model", seed=1)

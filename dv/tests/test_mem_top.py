@@ -5,8 +5,9 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
@@ -17,22 +18,57 @@ from fr_jtag import SEG_BIRA, SEG_FUSE, SEG_MBIST, SEG_TOP, FrJtag, field  # noq
 CLK_PS = 1876
 FAULT_SLOTS = 16
 
+# A small list with the default list's structure: two steps per group, every latency, 144-bit and
+# 8-bit words, 2, 4 and 8 columns, and step 0 shaped so that neither its tallest memory (32 rows)
+# nor its widest (8 columns) sets both ranges. A March C- run is 3,200 cycles instead of 169,000.
+SMALL_MEM_LIST = [
+    0x0040_2020,  # 0: 32 x 4 words of 64 bits, latency 1, group 0
+    0x0120_2010,  # 1: 16 x 4 of 32, latency 2, group 0
+    0x0320_1020,  # 2: 32 x 2 of 32, latency 2, group 1
+    0x0290_2010,  # 3: 16 x 4 of 144, latency 1, group 1
+    0x0420_2020,  # 4: 32 x 4 of 32, latency 1, group 2
+    0x0548_2010,  # 5: 16 x 4 of 72, latency 2, group 2
+    0x0710_3010,  # 6: 16 x 8 of 16, latency 2, group 3
+    0x0608_2010,  # 7: 16 x 4 of 8, latency 1, group 3
+]
+
+
+def env_mem_list():
+    """The memory list the simulation was built with; empty means fr_top's default."""
+    text = os.environ.get("FR_MEM_LIST", "")
+    return [int(entry, 16) for entry in text.split(",")] if text else None
+
+
+def clk_time(cycles):
+    return Timer(cycles * CLK_PS, unit="ps")
+
+
+async def wait_level(signal, level, cycles, what):
+    """Wait for signal to reach level, at most cycles clk cycles, without waking every cycle."""
+    if signal.value == level:
+        return
+    edge = RisingEdge(signal) if level else FallingEdge(signal)
+    await First(edge, clk_time(cycles))
+    assert signal.value == level, f"{what} after {cycles} cycles"
+
 
 class MemBench:
     def __init__(self, dut, row_repair=None):
         if row_repair is None:
             row_repair = os.environ.get("FR_BUILD_NAME", "default") != "norow"
         self.dut = dut
-        self.model = mm.System(row_repair=row_repair)
+        self.model = mm.System(env_mem_list(), row_repair=row_repair)
         self.mems = self.model.mems
         self.jtag = None
+        self.top = dut.g_top.u_dut
+
+    def cycle(self):
+        return int(self.dut.cycle.value)
 
     # setup and resets
 
     async def start(self):
         dut = self.dut
-        dut.in_valid.value = 0
-        dut.in_data.value = 0
         dut.mem_en.value = 0
         dut.mem_we.value = 0
         dut.mem_addr.value = 0
@@ -76,11 +112,7 @@ class MemBench:
         self.loaded = None
 
     async def wait_repair_done(self, limit=60000):
-        for _ in range(limit // 100):
-            await ClockCycles(self.dut.clk, 100)
-            if self.dut.sts_repair_done.value == 1:
-                return
-        raise AssertionError("sts_repair_done never rose")
+        await wait_level(self.dut.sts_repair_done, 1, limit, "sts_repair_done never rose")
 
     # MBIST program and runs
 
@@ -114,19 +146,11 @@ class MemBench:
         dut = self.dut
         cycles = mm.run_cycles(self.mems, self.elements)
         await self.mbist_write([(0, 1, 1)])
-        for _ in range(200):
-            if dut.sts_mbist_busy.value == 1:
-                break
-            await ClockCycles(dut.clk, 10)
-        else:
-            raise AssertionError("MBIST did not start")
+        await wait_level(dut.sts_mbist_busy, 1, 2000, "MBIST did not start")
+        started = self.cycle()
         limit = cycles * 2 + 40000
-        waited = 0
-        while dut.sts_mbist_busy.value == 1:
-            await ClockCycles(dut.clk, 1000)
-            waited += 1000
-            assert waited < limit, f"MBIST still busy after {waited} cycles ({cycles} operations)"
-        self.last_run_cycles = waited
+        await wait_level(dut.sts_mbist_busy, 0, limit, f"MBIST still busy ({cycles} operations)")
+        self.last_run_cycles = self.cycle() - started
         self.fail_logs = self.model.run(self.elements, self.background, fast)
         await self.focus(SEG_MBIST)
         return await self.jtag.read_seg(SEG_MBIST)
@@ -192,7 +216,7 @@ class MemBench:
     # fault tables of the RAM models
 
     def array(self, m):
-        return self.dut.u_dut.g_mem[m].u_coll.u_ram.u_array
+        return self.top.g_mem[m].u_coll.u_ram.u_array
 
     def set_faults(self, m, faults):
         """faults: {(physical row, column, physical bit): value}, also kept by the model."""
@@ -238,14 +262,14 @@ class MemBench:
         dut = self.dut
         await self.focus(SEG_FUSE)
         await self.jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=24)
-        waited = 0
+        started = self.cycle()
         while True:
             value = await self.fuse_status()
             if not field(value, 14, 1):
                 break
-            await ClockCycles(dut.clk, 5000)
-            waited += 5000
-            assert waited < limit, "fuse programming never finished"
+            # poll by time, so that nothing in Python runs per clk cycle
+            await clk_time(2000)
+            assert self.cycle() - started < limit, "fuse programming never finished"
         return value
 
     # functional port
@@ -284,12 +308,12 @@ class MemBench:
         # wake only while the chain shifts, which keeps the per-cycle Python work small
         dut = self.dut
         while True:
-            await RisingEdge(dut.u_dut.rc_shift)
+            await RisingEdge(self.top.rc_shift)
             while True:
                 await FallingEdge(dut.clk)
-                if dut.u_dut.rc_shift.value != 1:
+                if self.top.rc_shift.value != 1:
                     break
-                self.chain_bits.append(int(dut.u_dut.rc_chain.value) & 1)
+                self.chain_bits.append(int(self.top.rc_chain.value) & 1)
 
     def check_chain(self, label=""):
         expected = self.model.chain()
@@ -360,8 +384,8 @@ def finish(problems):
 
 
 @cocotb.test()
-async def test_march_c_default(dut):
-    """March C- on the default list with random maps, then a retest with the repairs applied."""
+async def test_march_c(dut):
+    """March C- on every memory with random maps, then a retest with the repairs applied."""
     bench = MemBench(dut)
     await bench.start()
     bench.watch_chain()
@@ -392,15 +416,28 @@ async def test_march_c_default(dut):
     finish(problems)
 
 
+def far_faults(mem, m):
+    """Defects in the last rows and columns of the step-0 memories of either list."""
+    rows, cols, width = mem.rows, mem.cols, mem.width
+    return {
+        0: {(rows - 1, cols - 1, width - 1): 0},
+        2: {(rows - 1, cols - 1, width - 1): 1},
+        4: {(rows - 1, cols - 1, width - 1): 0, (rows - 2, 0, 5): 1, (rows - 3, 2, 5): 1, (rows - 4, 1, 5): 0},
+        6: {(rows - 1, cols - 1, width - 1): 1, (rows - 2, cols - 1, 0): 0, (rows - 1, cols - 2, 7): 1},
+    }[m]
+
+
 @cocotb.test()
 async def test_two_shapes_one_step(dut):
-    """Memories 4 (512 x 4) and 6 (256 x 16) share step 0; defects in the far rows of each."""
+    """Memories of different shapes share step 0 (512 x 4 and 256 x 16 in the default list, 32 x 2 and
+    16 x 8 in the small one); defects in the far rows and columns of each."""
     bench = MemBench(dut)
     await bench.start()
-    bench.set_faults(4, {(511, 3, 31): 0, (510, 0, 5): 1, (509, 2, 5): 1, (508, 1, 5): 0})
-    bench.set_faults(6, {(255, 15, 15): 1, (254, 15, 0): 0, (255, 14, 7): 1})
-    bench.set_faults(2, {(1023, 7, 31): 1})
-    bench.set_faults(0, {(255, 3, 63): 0})
+    rows, cols = mm.step_range(bench.mems, 0)
+    assert all(not (mem.rows == rows and mem.cols == cols) for mem in mm.step_mems(bench.mems, 0)), \
+        "no memory of step 0 sets both ranges"
+    for m in (4, 6, 2, 0):
+        bench.set_faults(m, far_faults(bench.mems[m], m))
     await bench.load_program(mm.checkerboard(), 0)
     problems = []
     value = await bench.run()
@@ -526,6 +563,7 @@ async def test_fuse_program_reload(dut):
 async def test_fuse_full(dut):
     """PROGRAM that does not fit sets FULL and burns nothing; one that fits exactly fills the array."""
     bench = MemBench(dut)
+    assert len(bench.mems) == 8, "the slot counts below are worked out for eight memories"
     rng = random.Random(4)
     array = 0
     for number in range(7):
@@ -617,10 +655,12 @@ async def test_clk_reset_mid_run(dut):
     problems = []
     bench.set_faults(1, {(3, 2, 7): 1})
     await bench.load_program(solid_program(), 0)
+    # a third of the way into the run on the small list, as far as 3,000 cycles on the default one
+    into = min(3000, mm.run_cycles(bench.mems, bench.elements) // 3)
     await bench.mbist_write([(0, 1, 1)])
-    await ClockCycles(dut.clk, 3000)
+    await clk_time(into)
     if dut.sts_mbist_busy.value != 1:
-        problems.append("MBIST not busy 3,000 cycles after START")
+        problems.append(f"MBIST not busy {into} cycles after START")
 
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
@@ -638,10 +678,7 @@ async def test_clk_reset_mid_run(dut):
     clear = cocotb.start_soon(bench.jtag.write_fields(SEG_TOP, [(0, 1, 1)], settle=32))
 
     # functional access in the first cycle after repair-done
-    for _ in range(60000):
-        await RisingEdge(dut.clk)
-        if dut.sts_repair_done.value == 1:
-            break
+    await wait_level(dut.sts_repair_done, 1, 60000, "sts_repair_done never rose")
     await bench.functional_write(5, 17, 0x5A5A5A5A5A5A5A5A5A)
     data = await bench.functional_read(5, 17)
     if data != 0x5A5A5A5A5A5A5A5A5A:
@@ -662,48 +699,126 @@ async def test_clk_reset_mid_run(dut):
     finish(problems)
 
 
+async def update_dr_edge(dut, scans=2):
+    """Wait for the TCK edge that enters Update-DR: tdo_en falls once per shift, IR first."""
+    for _ in range(scans):
+        await FallingEdge(dut.tdo_en)
+    await RisingEdge(dut.tck)
+
+
+async def snapshot_counts(bench):
+    """(UPD_COUNT, CLK_RESET_SEEN) through SNAPSHOT, which updates nothing."""
+    await bench.jtag.idle(16)
+    top = await bench.jtag.snapshot()
+    return field(top, 4, 4), field(top, 8, 1)
+
+
 @cocotb.test()
-async def test_tck_reset_mid_run(dut):
-    """trst_n alone during a run: MBIST goes on, the TAP answers at once, functional access after DONE."""
+async def test_tap_access_after_clk_reset(dut):
+    """A top CLEAR that reaches the clk side in the first cycles after rst_n ends is applied; one in flight
+    when rst_n rises is applied whole or lost, and UPD_COUNT says which."""
     bench = MemBench(dut)
     await bench.start()
+    jtag = bench.jtag
     problems = []
-    bench.set_faults(7, {(31, 3, 7): 0, (31, 2, 6): 0, (31, 1, 5): 1})
-    bench.set_faults(3, {(100, 1, 143): 1})
-    await bench.load_program(solid_program(), 0)
+    await jtag.open(1 << SEG_TOP)
+    outcomes = {}
+    # release of rst_n in clk cycles after the Update-DR edge; None releases it one TCK half period before.
+    # The later releases hold the clk side in reset while the update crosses.
+    for offset in (None, 0, 1, 2, 3, 4, 6, 10, 20, 40):
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        write = cocotb.start_soon(jtag.write_fields(SEG_TOP, [(0, 1, 1)], settle=0))
+        if offset is None:
+            for _ in range(2):
+                await FallingEdge(dut.tdo_en)
+        else:
+            await update_dr_edge(dut)
+            await ClockCycles(dut.clk, offset)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await write
+        jtag.after_clk_reset()
+        await bench.wait_repair_done()
+        count, seen = await snapshot_counts(bench)
+        delivered = count == 1
+        outcomes[offset] = "applied" if delivered else "lost"
+        if count not in (0, 1) or delivered != (seen == 0):
+            problems.append(f"release {offset}: UPD_COUNT {count} and CLK_RESET_SEEN {seen} disagree")
+        if offset is None and not delivered:
+            problems.append("CLEAR updated after rst_n ended was not applied")
+    print(f"CLEAR released around rst_n: {outcomes}")
+
+    # a plain access long after the reset is applied too
+    await jtag.write_fields(SEG_TOP, [(0, 1, 1)], settle=0)
+    count, seen = await snapshot_counts(bench)
+    if seen != 0:
+        problems.append("CLEAR well after rst_n not applied")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_tck_reset_mid_run(dut):
+    """trst_n alone during TAP traffic and a run: the interrupted update never leaves the TCK side, MBIST goes
+    on, the TAP answers from the first TCK edge after trst_n rises, functional access after DONE."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    mem7, mem3 = bench.mems[7], bench.mems[3]
+    row7 = mem7.rows - 1
+    bench.set_faults(7, {(row7, 3, 7): 0, (row7, 2, 6): 0, (row7, 1, 5): 1})
+    bench.set_faults(3, {(min(100, mem3.rows - 1), 1, 143): 1})
+    # March C- keeps the small list busy through the accesses below
+    await bench.load_program(mm.march_c_minus(), 0)
     await bench.mbist_write([(0, 1, 1)])
-    await ClockCycles(dut.clk, 2000)
-    dut.trst_n.value = 0
-    await Timer(200, unit="ns")
-    if dut.tdo_en.value != 0:
+    await clk_time(min(2000, mm.run_cycles(bench.mems, bench.elements) // 8))
+
+    # trst_n in the middle of a segment write's DR shift; the MBIST segment is already open from START
+    await bench.focus(SEG_MBIST)
+    count_before, _ = await snapshot_counts(bench)
+    write = cocotb.start_soon(jtag.write_fields(SEG_MBIST, [(5, 1, 1), (6, 4, 15), (10, 16, 0x4004)], settle=0))
+    await FallingEdge(dut.tdo_en)
+    for _ in range(20):
+        await FallingEdge(dut.tck)
+    if dut.tdo_en.value != 1:
+        problems.append("the write was not in its DR shift when trst_n fell")
+    write.cancel()
+
+    # the pulse, and an IDCODE read whose first TCK edge comes half a period after trst_n rises
+    value, tdo_en_low = await jtag.trst_then_dr(32)
+    if not tdo_en_low:
         problems.append("tdo_en high while trst_n is low")
-    dut.trst_n.value = 1
-    bench.jtag.after_tap_reset()
-    value = await bench.jtag.scan_dr_only(32)
     if value != 0x1F0DF001:
         problems.append(f"first DR scan after trst_n {value:#x}, expected IDCODE")
     if dut.sts_mbist_busy.value != 1:
         problems.append("MBIST stopped by trst_n")
+    count_after, _ = await snapshot_counts(bench)
+    if count_after != count_before:
+        problems.append(f"UPD_COUNT {count_before} before trst_n, {count_after} after: the cut write left the TCK side")
 
-    while dut.sts_mbist_busy.value == 1:
-        await RisingEdge(dut.clk)
+    await wait_level(dut.sts_mbist_busy, 0, 2 * mm.run_cycles(bench.mems, bench.elements) + 40000, "MBIST still busy")
     # functional access in the first cycle after the run
-    await bench.functional_write(3, 200, (1 << 144) - 3)
-    data = await bench.functional_read(3, 200)
+    address = min(200, mem3.words - 1)
+    await bench.functional_write(3, address, (1 << 144) - 3)
+    data = await bench.functional_read(3, address)
     if data != (1 << 144) - 3:
         problems.append(f"functional read after the run {data:#x}")
     bench.fail_logs = bench.model.run(bench.elements, bench.background)
-    value = await bench.jtag.read_seg(SEG_MBIST)
+    value = await jtag.read_seg(SEG_MBIST)
     problems += bench.check_mbist(value, "run across trst_n: ")
     problems += await bench.check_image("run across trst_n: ")
+    # MBIST was running, so the cut write would have been refused had it arrived
+    if field(value, 65, 1):
+        problems.append("REFUSED set by the write that trst_n cut")
 
     # the repaired row of memory 7 reads back through the functional port
     value = await bench.run()
-    for col in range(4):
-        await bench.functional_write(7, 31 * 4 + col, 0xFF)
-        data = await bench.functional_read(7, 31 * 4 + col)
+    for col in range(mem7.cols):
+        await bench.functional_write(7, row7 * mem7.cols + col, 0xFF)
+        data = await bench.functional_read(7, row7 * mem7.cols + col)
         if data != 0xFF:
-            problems.append(f"memory 7 row 31 column {col}: functional read {data:#x} after repair")
+            problems.append(f"memory 7 row {row7} column {col}: functional read {data:#x} after repair")
     finish(problems)
 
 
@@ -726,34 +841,50 @@ async def test_reload_only_refuses_program(dut):
     finish(problems)
 
 
-def run_top(testcase, build="default", seed=1, tag=None):
-    from cocotb_tools.runner import get_results, get_runner
+def run_top(testcase, build="default", seed=1, mem_list=SMALL_MEM_LIST, module="test_mem_top"):
+    """Run cocotb tests of module on fr_tb with two nodes; mem_list None keeps fr_top's default list.
 
-    # each group of tests has its own build, so that groups can run side by side
-    name = f"vmem/top_{build}" + (f"_{tag}" if tag else "")
-    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
-                                parameters={"NUM_NODES": 2, "CHAIN_LEN": 16})
-    # a fresh runner needs the language named, and pytest needs an absolute results path
-    results = get_runner("verilator").test(
-        test_module="test_mem_top", hdl_toplevel="fr_tb", hdl_toplevel_lang="verilog", build_dir=build_dir,
-        test_dir=build_dir, seed=seed, testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env={"FR_BUILD_NAME": build},
-        results_xml=str(Path(build_dir) / f"results_{'_'.join(testcase)}.xml"))
-    total, failed = get_results(results)
-    assert total > 0, "no cocotb test ran"
-    assert failed == 0, f"{failed} of {total} cocotb tests failed"
-
-
-def test_mem_march():
-    run_top(["test_march_c_default", "test_two_shapes_one_step"], tag="march")
+    Every group of tests on one build and list shares its simulator, which the first group builds.
+    """
+    parameters = {"NUM_NODES": 2, "CHAIN_LEN": 16}
+    env = {"FR_BUILD_NAME": build}
+    name = f"vmem/top_{build}"
+    if mem_list is not None:
+        name += "_small" if mem_list == SMALL_MEM_LIST else f"_{mm.mem_list_param(mem_list):x}"
+        parameters["NUM_MEMS"] = len(mem_list)
+        parameters["MEM_LIST"] = f"{32 * 16}'h{mm.mem_list_param(mem_list):0128x}"
+        env["FR_MEM_LIST"] = ",".join(f"{entry:08x}" for entry in mem_list)
+    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"], parameters=parameters)
+    fr_runner.run_checked(build_dir, "fr_tb", module, seed=seed, testcase=testcase, extra_env=env)
 
 
-def test_mem_fuse():
-    run_top(["test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records"], tag="fuse")
+def test_small_list_shape():
+    """The small list keeps the structure the tests rely on."""
+    mems = mm.parse_mem_list(SMALL_MEM_LIST)
+    assert len(mems) == 8 and mm.num_steps(mems) == 2
+    assert all(64 <= mem.words <= 8192 and 16 <= mem.rows for mem in mems)
+    assert {mem.latency for mem in mems} == {1, 2} and {mem.group for mem in mems} == {0, 1, 2, 3}
+    assert {mem.cols for mem in mems} == {2, 4, 8} and {144, 8} <= {mem.width for mem in mems}
+    assert mm.step_range(mems, 0) == (32, 8)
+    assert mm.run_cycles(mems, mm.march_c_minus()) == 3200
 
 
-def test_mem_resets():
-    run_top(["test_clk_reset_mid_run", "test_tck_reset_mid_run"], tag="resets")
+# One pytest test per cocotb test, so that xdist runs them side by side on one shared build
+SMALL_LIST_TESTS = [
+    "test_march_c", "test_two_shapes_one_step",
+    "test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records",
+    "test_clk_reset_mid_run", "test_tap_access_after_clk_reset", "test_tck_reset_mid_run",
+]
+
+
+@pytest.mark.parametrize("testcase", SMALL_LIST_TESTS)
+def test_mem_small_list(testcase):
+    run_top([testcase])
+
+
+def test_mem_default_list():
+    # the default shapes of the review case: 1,024 x 8, 512 x 4 and 256 x 16 in one step
+    run_top(["test_two_shapes_one_step"], mem_list=None)
 
 
 def test_mem_norow():
@@ -762,3 +893,17 @@ def test_mem_norow():
 
 def test_mem_reload_only():
     run_top(["test_reload_only_refuses_program"], build="reload")
+
+
+# every test above on the default list as well, outside CI (make regression)
+REGRESSION = {
+    "default": [test for test in SMALL_LIST_TESTS if test != "test_two_shapes_one_step"],
+    "norow": ["test_two_shapes_one_step"],
+    "reload": ["test_reload_only_refuses_program"],
+}
+
+
+@pytest.mark.regression
+@pytest.mark.parametrize("build", list(REGRESSION))
+def test_mem_default_list_regression(build):
+    run_top(REGRESSION[build], build=build, mem_list=None)

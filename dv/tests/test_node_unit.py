@@ -1,5 +1,4 @@
 # fr_node alone: ring words in, ring words and core shifts out, checked against the model
-import os
 import random
 
 import cocotb
@@ -7,11 +6,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import fr_runner
-from fr_pads import CLK_PS, build_path, run_module, to_int
+from fr_pads import CLK_PS, to_int
 from fr_scan_stimulus import compare_configs, random_configs, width_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PACE_BITS, PATTERN, STATUS, WORD_MASK,
-    Core, ScanModel, decode_header, pack_bits, packet, ring_words, unpack_words)
+    CONFIG, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PACE_BITS, PATTERN, STATUS, WORD_MASK,
+    Core, ScanModel, decode_header, pack_bits, packet, ring_config_words, ring_words, unpack_words)
 
 NODE = 2
 POSITIONS = 4
@@ -81,6 +80,14 @@ class NodeBench:
             unknown_out = ring_words(pack_bits(unpack_words(unknown) & mine, len(payload) * 32), geometry_before, frames)
             paced = geometry_before.frame < PACE_BITS
             per_frame = geometry_before.ring_frame_words
+        elif fields.opcode == CONFIG:
+            # the head sends the common and geometry words along with the CONFIG words
+            self.model.apply_nodes(words, commit)
+            ring_in = ring_config_words(words)[1:-1]
+            ring_out = ring_in
+            unknown_out = [0] * len(ring_in)
+            paced = False
+            per_frame = 1
         else:
             out, unknown = self.model.apply_nodes(words, commit)
             ring_in = payload
@@ -226,9 +233,5 @@ async def test_node_compare(dut):
 
 
 def test_node_unit():
-    os.environ.setdefault("FR_BUILD_DIR", str(fr_runner.ROOT / "build" / "vscan"))
-    fr_runner.BUILD = build_path("")
     build_dir = fr_runner.build("node_unit", "fr_node", tb_models=False)
-    from cocotb_tools.runner import get_results
-    total, failed = get_results(run_module(build_dir, "fr_node", "test_node_unit", seed=4))
-    assert total > 0 and failed == 0, f"{failed} of {total} node unit tests failed"
+    fr_runner.run_checked(build_dir, "fr_node", "test_node_unit", seed=4)

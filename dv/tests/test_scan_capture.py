@@ -3,11 +3,11 @@ import random
 
 import cocotb
 import pytest
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
-from fr_pads import ScanBench, run_cocotb, to_int
+from fr_pads import CLK_PS, ScanBench, run_cocotb, to_int
 from fr_scan_stimulus import random_configs, x_free_masks
-from model.fr_scan_model import CLEAR, FLAG_CAPTURE, ST_CAP_FAULT, STATUS, packet
+from model.fr_scan_model import CLEAR, FLAG_CAPTURE, ST_CAP_FAULT, ST_UNCONFIGURED, STATUS, packet
 
 TIMEOUT = 100
 RELEASE = 100
@@ -143,15 +143,45 @@ async def test_clk_reset_mid_stream(dut):
 
 
 @cocotb.test()
+async def test_clk_reset_first_word(dut):
+    """rst_n in mid-stream, then a STATUS whose header is first offered in the first cycle in which in_ready
+    may be high: it is taken in the first cycle in_ready is high, once, and returns as the model says."""
+    bench, rng = await setup(dut, 38)
+    model = bench.model
+    for _ in range(3):
+        bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    await bench.cycles(rng.randint(60, 200))
+    await bench.reset(cycles=3)
+    # sample 1 is the cycle in which rst_n rises; the logic leaves reset on the second edge after it
+    first_sample = bench.cycle
+    await FallingEdge(dut.clk)
+    before = len(bench.accepted)
+    header = bench.queue.stop
+    returned = bench.submit(status_packet(bench))
+    await bench.quiet()
+    offered = bench.offer_cycle(header)
+    taken = bench.accepted[before]
+    ready = bench.ready_seen_after_reset
+    dut._log.info(f"header offered in sample {offered - first_sample + 1}, taken in sample "
+                  f"{taken - first_sample + 1}, in_ready first high in sample {ready}")
+    assert offered - first_sample + 1 == 3, f"header first offered in sample {offered - first_sample + 1}, not 3"
+    assert ready is not None and ready >= 3, f"in_ready first high in sample {ready} after rst_n rose"
+    assert taken - first_sample + 1 == ready, \
+        f"header taken in sample {taken - first_sample + 1}, in_ready first high in sample {ready}"
+    assert len(bench.accepted) - before == len(returned[0].words), "STATUS words taken more or less than once"
+    assert returned[0].status & ST_UNCONFIGURED, "model: the head is unconfigured after rst_n"
+    bench.check_timing()
+
+
+@cocotb.test()
 async def test_clk_reset_during_capture(dut):
     bench, rng = await setup(dut, 36)
     set_domain(bench, 0, MODE_NORMAL, delay=30)
     bench.submit(bench.model.random_pattern(rng, FLAG_CAPTURE))
     await bench.wait_sent()
-    for _ in range(2000):
-        await RisingEdge(dut.clk)
-        if to_int(dut.scan_en) == 0:
-            break
+    if to_int(dut.scan_en) != 0:
+        await First(FallingEdge(dut.scan_en), Timer(2000 * CLK_PS, unit="ps"))
+    assert to_int(dut.scan_en) == 0, "no capture within 2,000 cycles of the pattern"
     await bench.reset(cycles=2)
     set_domain(bench, 0, MODE_NORMAL, delay=0)
     bench.submit(packet(CLEAR))

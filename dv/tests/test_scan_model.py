@@ -10,7 +10,8 @@ from model.fr_scan_model import (
     DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, PATTERN, STATUS,
     ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, NodeConfig,
     ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
-    encode_rate, header, normal, packet, payload_slot, ring_words, unring_words, unpack_words)
+    encode_rate, header, normal, packet, pad_config_payload, payload_slot, ring_config_payload, ring_config_words,
+    ring_words, unring_words, unpack_words)
 
 
 def crc8_bytes(data):
@@ -78,6 +79,60 @@ def test_geometry_example():
     assert geometry.prefix[2] == 5 and geometry.rank[2] == 1
     assert geometry.frames == 4 and geometry.pattern_words == 1
     assert geometry.flush_words == 1
+
+
+def test_ring_config_small_frame():
+    # F = 8 is paced, so S is one ring word: 1 stride word, 0 stride bits
+    configs = [normal(5, 4), DISABLED, normal(3, 2, warmup=1)]
+    assert ring_config_payload(configs) == [
+        4 | 1 << 17,
+        configs[0].encode(), 4,
+        0, 0,
+        configs[2].encode(), 3 | 5 << 22 | 1 << 27,
+    ]
+
+
+def test_ring_config_wide_frame():
+    # eight nodes of 16 bits, one disabled, then 13 bits: F = 141 is not paced, so S = F
+    configs = [normal(16, 20, warmup=3)] * 4 + [DISABLED] + [normal(16, 20, warmup=3)] * 4 + [normal(13, 300, 15)]
+    words = ring_config_payload(configs)
+    assert len(words) == 1 + 2 * len(configs)
+    assert config_reject_reason(configs) is None
+    assert words[0] == 315 | 4 << 17 | 13 << 22
+    assert words[2 * 4 + 1:2 * 4 + 3] == [0, 0]
+    # node 5 follows four enabled nodes: prefix 64 is 2 words, rank 4
+    assert words[2 * 5 + 2] == 23 | 2 << 17 | 0 << 22 | 4 << 27
+    # node 9: prefix 128 is 4 words, rank 8
+    assert words[2 * 9 + 2] == 315 | 4 << 17 | 0 << 22 | 8 << 27
+    assert words[2 * 9 + 1] == configs[9].encode()
+    # the largest N, 65,550, needs the 17th bit of N and of the span
+    configs = [DISABLED, normal(1, 65535, 15)]
+    assert config_reject_reason(configs) is None
+    assert ring_config_payload(configs) == [65550 | 1 << 17, 0, 0, configs[1].encode(), 65550]
+
+
+def test_ring_config_packet_round_trip():
+    rng = random.Random(11)
+    for _ in range(50):
+        configs = [normal(rng.randint(1, 16), rng.randint(1, 40), rng.randint(0, 15)) if rng.random() < 0.7
+                   else DISABLED for _ in range(rng.randint(1, 32))]
+        words = packet(CONFIG, 0, [c.encode() for c in configs])
+        ring = ring_config_words(words)
+        assert ring[0] == words[0] and ring[-1] == words[-1]
+        assert len(ring) == len(words) + 1 + len(configs)
+        assert pad_config_payload(ring[1:-1]) == words[1:-1]
+        geometry = Geometry(configs)
+        for n in range(len(configs)):
+            geo = ring[2 + 2 * n + 1]
+            if not configs[n].enabled:
+                assert geo == 0
+                continue
+            prefix = (geo >> 17 & 0x1F) * 32 + (geo >> 22 & 0x1F)
+            assert prefix == geometry.prefix[n] and geo >> 27 == geometry.rank[n]
+            assert geo & 0x1FFFF == configs[n].warmup + configs[n].shifts
+        stride = (ring[1] >> 17 & 0x1F) * 32 + (ring[1] >> 22 & 0x1F)
+        assert stride >= 32 and stride % 32 == 0 or stride == geometry.frame >= 128
+        assert ring[1] & 0x1FFFF == geometry.frames and ring[1] >> 27 == 0
 
 
 def test_ring_repack_round_trip():

@@ -1,11 +1,9 @@
 """TAP and segment network at the top: instructions, segment reset values, updates and refusals."""
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
-import fr_runner
 from fr_jtag import (
     IDCODE_DEFAULT,
     IR_CAPTURE,
@@ -20,7 +18,7 @@ from fr_jtag import (
     field,
     reset_write_fields,
 )
-from test_mem_top import MemBench, finish, solid_program
+from test_mem_top import MemBench, finish, run_top, solid_program, wait_level
 
 
 @cocotb.test()
@@ -164,8 +162,7 @@ async def test_refused_while_running(dut):
         problems.append("PROGRAM during a run not refused")
     if not field(top, 21, 1):
         problems.append("top REFUSED not set")
-    while dut.sts_mbist_busy.value == 1:
-        await ClockCycles(dut.clk, 1000)
+    await wait_level(dut.sts_mbist_busy, 0, 200000, "MBIST still busy")
     await jtag.write_fields(SEG_MBIST, [(6, 4, 0)], settle=48)
     mbist = await jtag.read_seg(SEG_MBIST)
     if field(mbist, 65, 1):
@@ -175,20 +172,6 @@ async def test_refused_while_running(dut):
     finish(problems)
 
 
-def run_top(testcase, build="default", seed=2):
-    from cocotb_tools.runner import get_results, get_runner
-
-    build_dir = fr_runner.build(f"vmem/top_{build}", "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
-                                parameters={"NUM_NODES": 2, "CHAIN_LEN": 16})
-    results = get_runner("verilator").test(
-        test_module="test_tap_top", hdl_toplevel="fr_tb", hdl_toplevel_lang="verilog", build_dir=build_dir,
-        test_dir=build_dir, seed=seed, testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        results_xml=str(Path(build_dir) / "results_test_tap_top.xml"))
-    total, failed = get_results(results)
-    assert total > 0, "no cocotb test ran"
-    assert failed == 0, f"{failed} of {total} cocotb tests failed"
-
-
 def test_tap_top():
-    run_top(None)
+    # the default memory list keeps MBIST busy through the refused updates
+    run_top(None, seed=2, mem_list=None, module="test_tap_top")

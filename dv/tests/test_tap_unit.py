@@ -1,6 +1,5 @@
 """fr_tap alone: TAP instructions, segment network and the clk-side update port."""
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -306,6 +305,13 @@ async def test_trst_mid_scan(dut):
     await jtag.idle(16)
     assert not side.updates, f"update left the TCK side during trst_n: {side.updates}"
     assert (await jtag.probe_length()) == 6, "insertion bits not closed by trst_n"
+
+    # an access whose first TCK edge comes half a period after trst_n rises, with TMS already low
+    await jtag.open(0b000100)
+    value, tdo_en_low = await jtag.trst_then_dr(32)
+    assert tdo_en_low, "tdo_en high while trst_n is low"
+    assert value == IDCODE_DEFAULT, f"DR scan from the first TCK edge after trst_n: {value:#x}"
+    assert (await jtag.probe_length()) == 6, "insertion bits not closed by trst_n"
     assert not errors, errors[:5]
 
 
@@ -353,21 +359,6 @@ async def test_clk_reset_mid_update(dut):
     assert not errors, errors[:5]
 
 
-def run_module(build_dir, toplevel, module, seed=1, testcase=None, extra_env=None):
-    """Run cocotb tests and fail when any fails; a fresh runner needs the language named."""
-    from cocotb_tools.runner import get_results, get_runner
-
-    name = "_".join(testcase) if isinstance(testcase, list) else (testcase or "all")
-    results = get_runner("verilator").test(
-        test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog", build_dir=build_dir,
-        test_dir=build_dir, seed=seed, testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=extra_env or {},
-        results_xml=str(Path(build_dir) / f"results_{module}_{name}.xml"))
-    total, failed = get_results(results)
-    assert total > 0, f"{module}: no cocotb test ran"
-    assert failed == 0, f"{module}: {failed} of {total} cocotb tests failed"
-
-
 def test_tap_unit():
     build_dir = fr_runner.build("vmem/tap_unit", "fr_tap", tb_models=False, bind_checkers=True)
-    run_module(build_dir, "fr_tap", "test_tap_unit", seed=11)
+    fr_runner.run_checked(build_dir, "fr_tap", "test_tap_unit", seed=11)
