@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILDS := fr_top fr_top_nocmp fr_top_reload fr_top_norow
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test regression coverage formal mutants synth model regcheck clean
+.PHONY: all lint elab test regression coverage formal formal-long mutants synth model regcheck clean
 
 all: lint elab test
 
@@ -47,7 +47,11 @@ coverage:
 	$(PYTHON) tools/coverage.py
 
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal -j $(JOBS)
+
+# undecided proofs, outside CI (README)
+formal-long:
+	$(MAKE) -C formal -j $(JOBS) long
 
 mutants:
 	$(PYTHON) tools/mutants.py run

@@ -1,0 +1,90 @@
+// Bus head with free pads, ring return, capture side and TCK writes. A
+// PATTERN header may leave on the ring only while the head is configured, and
+// only after a CONFIG has left on the ring with COMMIT on its trailer.
+module fr_host_prop #(
+    parameter NUM_NODES = 2
+) (
+    input wire        clk,
+    input wire        in_valid,
+    input wire [31:0] in_data,
+    input wire        rt_valid,
+    input wire        rt_sop,
+    input wire        rt_eop,
+    input wire        rt_commit,
+    input wire [31:0] rt_data,
+    input wire        cap_done,
+    input wire        cap_fault,
+    input wire        cap_upd_pending,
+    input wire        tap_wr_host,
+    input wire [ 1:0] tap_wr_host_data
+);
+
+  `include "fr_pkt.vh"
+
+  reg rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
+
+  wire        rh_valid;
+  wire        rh_sop;
+  wire        rh_eop;
+  wire        rh_commit;
+  wire [31:0] rh_data;
+  wire        host_unconfigured;
+
+  fr_host #(
+      .NUM_NODES(NUM_NODES)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (in_valid),
+      .in_ready         (),
+      .in_data          (in_data),
+      .out_valid        (),
+      .out_data         (),
+      .rh_valid         (rh_valid),
+      .rh_sop           (rh_sop),
+      .rh_eop           (rh_eop),
+      .rh_commit        (rh_commit),
+      .rh_data          (rh_data),
+      .rt_valid         (rt_valid),
+      .rt_sop           (rt_sop),
+      .rt_eop           (rt_eop),
+      .rt_commit        (rt_commit),
+      .rt_data          (rt_data),
+      .cap_start        (),
+      .cap_done         (cap_done),
+      .cap_fault        (cap_fault),
+      .cap_upd_pending  (cap_upd_pending),
+      .host_quiet       (),
+      .tap_wr_host      (tap_wr_host),
+      .tap_wr_host_data (tap_wr_host_data),
+      .seg_host_rd      (),
+      .host_unconfigured(host_unconfigured),
+      .host_resync      ()
+  );
+
+  // opcode of the packet on the ring, and whether a committed CONFIG has
+  // left since the head was last unconfigured
+  reg [3:0] ring_opcode;
+  reg       config_committed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_opcode      <= 4'd0;
+      config_committed <= 1'b0;
+    end else begin
+      if (rh_valid && rh_sop) ring_opcode <= rh_data[31:28];
+      if (rh_valid && rh_eop && rh_commit && ring_opcode == FR_OP_CONFIG) config_committed <= 1'b1;
+    end
+  end
+
+  wire pattern_header = rh_valid && rh_sop && rh_data[31:28] == FR_OP_PATTERN;
+
+  always @* begin
+    if (rst_n) cover (pattern_header);
+    if (rst_n && pattern_header) begin
+      assert (!host_unconfigured);
+      assert (config_committed);
+    end
+  end
+
+endmodule

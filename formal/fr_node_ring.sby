@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+prove
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 13
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc boolector
+
+[script]
+read_slang -D FORMAL fr_node_ring.v fr_node_ring_prop.sv --top fr_node_ring_prop
+prep -top fr_node_ring_prop
+
+[files]
+../rtl/scan/fr_node_ring.v
+fr_node_ring_prop.sv
