@@ -369,6 +369,16 @@ def solid_program():
     ]
 
 
+def column_fast_program():
+    """The solid test in column-fast order, up and down, ending with a row-fast read."""
+    return [
+        mm.Instruction([mm.W0], col_fast=True),
+        mm.Instruction([mm.R0, mm.W1], down=True, col_fast=True),
+        mm.Instruction([mm.R1, mm.W0], col_fast=True),
+        mm.Instruction([mm.R0], down=True, last=True),
+    ]
+
+
 async def retest(bench, problems, label):
     bench_program = (bench.elements, bench.background)
     value = await bench.run()
@@ -405,8 +415,8 @@ async def test_march_c(dut):
     if field(top, 11, 1) != 1 or field(top, 13, 1) != 1:
         problems.append(f"top segment {top:#x}: MBIST_DONE and UNREPAIRABLE expected")
 
-    # retest: repaired memories pass
-    await bench.load_program(solid_program(), 0x0123456789ABCDEF0123456789ABCDEF0123)
+    # retest in column-fast order: repaired memories pass
+    await bench.load_program(column_fast_program(), 0x0123456789ABCDEF0123456789ABCDEF0123)
     value = await bench.run()
     problems += bench.check_mbist(value, "retest: ")
     problems += await bench.check_image("retest: ")
