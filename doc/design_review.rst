@@ -199,3 +199,92 @@ Found during design
      - high
      - Each word position of a frame is paced on its own.
      - ``test_scan_basic`` with 16 nodes and pad gaps; ``fr_host_chk``
+
+Review of the later architecture changes
+----------------------------------------
+
+Three changes went through the same kind of review, by a reviewer who had only
+the requirements and the plan: the head computing the ring geometry and the
+node's slot engine, the compare origin derived at compare time, and the BIRA
+reference that acts one record late.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - N = 3, patterns A then B. If the response entry were picked by the
+       parity of the per-packet slot index, B's slot 0 would return A's slot
+       2 response instead of slot 1's, and compares would use the wrong
+       expected bits. With N = 1 the lag would become one slot.
+     - high
+     - The plan now says the parity bit turns at every slot of the node
+       across PATTERN and FLUSH packets, as the node already does.
+     - ``test_scan_basic``: every width with N = 19 and random sets;
+       ``test_scan_errors``: compare recovery
+   * - C2
+     - Row 5 takes spare row 0, spare 0 fails and row 5 moves to spare 1,
+       which clears entry 0. In a later pass row 9 fails and takes spare 0
+       again, so the map is called repaired and the retest fails.
+     - high
+     - None yet. Keeping the bad entry works only for spare 0, because entry
+       1 wins in the CAM; a bad bit per spare row in the repair layout and
+       the fuse record is needed. Listed in the README.
+     - none yet
+   * - C3
+     - A PATTERN commit is waiting to reach the pattern count when a CONFIG
+       comes. If the waiting commit survived, the first fail after the
+       CONFIG would report pattern 1 instead of 0.
+     - medium
+     - The plan states that a committed CONFIG drops the waiting commits,
+       which the node does.
+     - no directed test yet; ``fr_node_chk`` and the compare tests of
+       ``test_scan_errors`` cover the count without a CONFIG in between
+   * - C4
+     - I above 8, the last slot ends in the last payload word and the next
+       PATTERN header follows the trailer at once. If the ring reset at the
+       header met the second step of that slot, either the last shift's
+       stimulus or the next pattern's seed would be wrong.
+     - medium
+     - The specification now says the first step of a pattern starts from
+       zero after every step of the slots before it. The node clears the
+       ring one cycle after the header, a cycle after the last possible step.
+     - ``test_scan_basic``: random sets with widths up to 16 and
+       back-to-back packets; no directed test of the closest case
+   * - C5
+     - Records (8,{2}), (8,{2,5}), (2,{1,5}), (9,{3}), (1,{4}): the overflow
+       rule at four entries spends a spare column on column 5 after step end
+       and the map is called unrepairable, though rows 8 and 2 with columns
+       3 and 4 repair it.
+     - medium
+     - None; the rule is never optimistic and the agreement target is met
+       (99.50 percent or more per group). Firing it only at five entries
+       would recover about two thirds of the misses. Listed in the README.
+     - ``test_bira_unit``: agreement on 2,000 maps per group, misses printed
+   * - C6
+     - The architecture said decisions land a few cycles late with up to
+       three rows beyond the table, which cannot reproduce a reference that
+       acts one record late with a fifth entry.
+     - medium
+     - The architecture now describes the one-record-late engine with one
+       overflow entry, as built.
+     - ``test_bira_unit``: RTL equal to the model on every map and directed
+       case
+   * - C7
+     - With N = 1 the last response of a pattern lands in the PATTERN after
+       next, not the next one as the wording said.
+     - low
+     - Reworded.
+     - ``test_scan_model``: response lag over PATTERN and FLUSH
+   * - C8
+     - The write-back margin was stated as eight cycles; the first word of
+       slot k + 2 can come seven words after slot k completes (S = 128, W =
+       8, x = 25), five cycles after a two-step shift.
+     - low
+     - Reworded; the registered compactor and write still fit.
+     - ``fr_node_chk``; ``test_scan_basic`` with two-step slots

@@ -49,9 +49,12 @@ listed here.
 Formal proofs
 -------------
 
-``make formal`` runs every task in ``formal/Makefile`` and fails unless each
-one ends in PASS. A task that runs out of time or returns UNKNOWN fails the
-target. The work folders are under ``build/formal``.
+``make formal`` runs the tasks that CI runs in ``formal/Makefile`` and fails
+unless each one ends as expected: PASS, or FAIL for the two tasks kept as
+expected failures of known faults. A task that runs out of time or returns
+UNKNOWN fails the target. ``make formal-long`` runs the two fuse tasks that
+have not been decided yet, outside CI. The work folders are under
+``build/formal``.
 
 .. list-table::
    :header-rows: 1

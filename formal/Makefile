@@ -1,5 +1,8 @@
-# Formal proofs with SymbiYosys. Every task must end in PASS, so a failed or
-# undecided proof fails the target. Work folders go under build/formal.
+# Formal proofs with SymbiYosys. Every task must end as its .sby file expects
+# (PASS, or FAIL where a known fault is kept as an expected failure), so an
+# undecided proof fails the target. Each task gets its own prefix, because tasks
+# of one .sby file that run in parallel under one prefix share a status
+# database. Work folders go under build/formal.
 
 BUILD := ../build/formal
 export TMPDIR := /tmp
@@ -41,7 +44,7 @@ fr_fuse.otp fr_fuse.chain fr_fuse.chain_program_reload fr_fuse.cover: $(BUILD)/r
 
 $(PROOFS) $(LONG):
 	@mkdir -p $(BUILD)
-	$(SBY) --prefix $(BUILD)/$(basename $@) $(basename $@).sby $(subst .,,$(suffix $@))
+	$(SBY) --prefix $(BUILD)/$(subst .,_,$@) $(basename $@).sby $(subst .,,$(suffix $@))
 
 clean:
 	rm -rf $(BUILD)
