@@ -320,10 +320,12 @@ unit's ports.
 What was run
 ------------
 
-Every formal task above was run on this revision with the results and times
-in the table; the times were taken on a shared, loaded machine. ``make
-coverage`` was tried on five test runs only (the node and TAP unit tests, the
-2-node ``test_scan_errors`` and ``test_scan_capture``, and ``test_mem_fuse``),
-which gave 87.24 percent of lines and 88.68 percent of branches and left
-eleven cover points unhit. The figures of the whole suite have not been
-measured yet, and the exclusion list holds only the RAM array model.
+The formal tasks that ``make formal`` runs were run on this revision, all in
+parallel on 8 cores in about 7 minutes, and each ended as the table says; the
+two ``make formal-long`` tasks were run once before, with the results in the
+table. ``make coverage`` was run over the whole suite of ``make test`` (30
+coverage files), with the March test's column-fast retest added after that run
+and run alone: 92.37 percent of lines and 95.55 percent of branches, and every
+cover point above hit. The 36 exclusions are the constant functions of the
+memory list, the skip decode that Verilator does not instrument, and the RAM
+array that the testbench replaces.

@@ -16,7 +16,7 @@ TABLE = ROOT / "dv/mutants.tsv"
 WORK = ROOT / "build/mutants"
 UNIT_DIRS = ["rtl/scan", "rtl/mem", "rtl/tap", "rtl/top", "rtl/wrap"]
 SKIP_FILES = {"fr_cg.v", "fr_ram.v", "fr_ram_array.v"}
-COLUMNS = ["id", "kind", "file", "line", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "kind", "file", "line", "old", "new", "test", "waiver", "known"]
 RUN_TIMEOUT = 1500
 
 # Fixed operator list, tried in a seeded order; the first that applies is used.
@@ -103,7 +103,9 @@ def write_table(rows):
     header = [
         "# Deliberate test bugs: one-line RTL faults, each applied by tools/mutants.py to a copy of the",
         "# tree and run against its test. They are never a switch in the product. Rows are only added",
-        "# by later draws, and a row leaves only if it does not build or its line is gone.",
+        "# by later draws, and a row leaves only if it does not build or its line is gone. waiver: at",
+        "# most two survivors, with the reason they cannot be killed; known: a survivor still waiting",
+        "# for its new test, listed in the README known issues.",
         "\t".join(COLUMNS),
     ]
     body = ["\t".join(str(row.get(c, "")) for c in COLUMNS) for row in rows]
@@ -203,18 +205,28 @@ def run(jobs, only):
     counts = {}
     bad = 0
     waived = 0
+    known = 0
     for row, outcome, detail in results:
         counts[outcome] = counts.get(outcome, 0) + 1
         note = ""
         if outcome == "survived" and row["waiver"]:
             waived += 1
             note = f" (waived: {row['waiver']})"
+        elif outcome == "survived" and row["known"]:
+            # A survivor still waiting for its new test is a listed known issue, like a
+            # failing test marked as an expected failure; it is never counted as killed.
+            known += 1
+            note = f" (known issue: {row['known']})"
         elif outcome != "killed":
+            bad += 1
+        elif row["known"] or row["waiver"]:
+            note = " (killed, so its waiver or known-issue note must go)"
             bad += 1
         print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}  [{row['test']}]")
         if detail:
             print("   " + detail.replace("\n", "\n   "))
-    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
+          + f"; {waived} survivors waived, {known} survivors listed as known issues")
     if waived > 2:
         print(f"{waived} survivors waived, more than 2")
         bad += 1

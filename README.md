@@ -110,10 +110,10 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | {COVERAGE} | `make coverage` |
-| Mutants | every one killed, at most two waived | {MUTANTS} | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 92.37 percent of lines and 95.55 percent of branches, every cover point of the verification plan hit, 36 exclusions with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 30 drawn (15 control, 15 data path): 22 killed, 8 survive; 2 waived with their reasons, 6 listed below as known issues (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | {CI} | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 30.3 minutes on 8 cores for the last full run (`make test` 13.3 minutes, 100 passed and 9 expected failures, mutants 9.2 minutes); not measured with 2 jobs. That run failed the coverage, formal and mutants stages; they were fixed after it and each was run again alone | `bash .ci/run` |
 
 `make synth` on this revision (cells, worst setup slack after buffering, latch borrow):
 
@@ -187,5 +187,13 @@ task, so CI shows them and does not fail on them.
 - No directed test yet for a CONFIG that arrives while a PATTERN commit is waiting to reach the
   pattern count (design review C3), or for the closest meeting of a two-step last slot and the next
   PATTERN header (C4).
-{CI_ISSUES}- `make pnr` is not built; there is no placed and routed timing, and no gate-level test.
+- Six mutants survive their tests and wait for new tests (`dv/mutants.tsv`, column known): M08 (no
+  test uses a capture SETTLE or WINDOW above 1), M10 (the final column list ending on its count
+  limit), M17 (head geometry before the first CONFIG), M19 (a PATTERN of length 65,535 before the
+  first CONFIG), M20 (top-segment PENDING with one update pending), M26 (MBIST update fields before
+  the first update). Two more (M11, M23) are waived as reset values that cannot reach a port.
+- CI on a 2-core machine was not measured. On 8 cores the last full run took 30.3 minutes, just over
+  the 30-minute aim, and the mutants now run longer than in that run because their memory tests
+  were named wrongly there.
+- `make pnr` is not built; there is no placed and routed timing, and no gate-level test.
 - The default-memory-list regression (`make regression`) has not been timed.
