@@ -113,7 +113,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 92.37 percent of lines and 95.55 percent of branches, every cover point of the verification plan hit, 36 exclusions with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 30 drawn (15 control, 15 data path): 22 killed, 8 survive; 2 waived with their reasons, 6 listed below as known issues (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 30.3 minutes on 8 cores for the last full run (`make test` 13.3 minutes, 100 passed and 9 expected failures, mutants 9.2 minutes); not measured with 2 jobs. That run failed the coverage, formal and mutants stages; they were fixed after it and each was run again alone | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 30.3 minutes on 8 cores for the last full run (`make test` 13.3 minutes, 100 passed and 9 expected failures); not measured with 2 jobs. That run failed the coverage, formal and mutants stages; they were fixed after it and each was run again alone, so the time of a passing full run is not measured | `bash .ci/run` |
 
 `make synth` on this revision (cells, worst setup slack after buffering, latch borrow):
 
