@@ -765,11 +765,14 @@ index order and back. Each shift moves every register one bit towards bit 0,
 bit 0 leaving to the next memory, so the fuse controller sends the last
 memory's bit 0 first.
 
-The repair image holds for every memory its repair in the 42-bit layout below,
+The repair image holds for every memory its repair in the 44-bit layout below,
 a changed bit (the repair is not yet in the fuses), a flag bit (a fuse record
-for it could not be read) and its last BIRA status.
+for it could not be read) and its last BIRA status. The two bad bits record a
+spare row that has failed, so that later passes never give it a row again.
+They live in the image and the fuse records only and are not part of the
+collar's repair register.
 
-.. list-table:: Repair layout (42 bits)
+.. list-table:: Repair layout (44 bits)
    :header-rows: 1
 
    * - Bits
@@ -782,8 +785,13 @@ for it could not be read) and its last BIRA status.
      - row entry 0 valid, row
    * - 30, 41:31
      - row entry 1 valid, row
+   * - 42
+     - spare row 0 bad
+   * - 43
+     - spare row 1 bad
 
-Unused high bits of a field are zero.
+Unused high bits of a field are zero. Without row repair the bad bits are
+zero.
 
 BIRA
 ~~~~
@@ -805,7 +813,8 @@ the current repair's column shift (see Collar). Because that mapping is
 increasing, "lowest column" means the same in logical and physical order.
 
 State at step start: spare row ``s`` is in use for its row if its entry is
-valid in the current repair, else free, and it is not bad. The old column skips
+valid in the current repair, else free, and it is bad if its bad bit is set in
+the current repair. The old column skips
 are those of the current repair, and there are no new skips or new spare rows.
 The failing-row table is empty. A table entry is a row and its set of failing
 columns, and the entries are kept in table order, the order in which they were
@@ -868,7 +877,8 @@ columns are tried.
 The new repair keeps the old skips and adds the new ones, sorted so that ``c0
 < c1``. A spare row given a new row gets an entry for it. A bad spare row whose
 row has been given the other spare row loses its entry, and otherwise it keeps
-it. The status is UNREPAIRABLE (the engine returns the old repair and the
+it. The bad bit of every spare row that is bad, from the current repair or
+marked in this step, is set. The status is UNREPAIRABLE (the engine returns the old repair and the
 image keeps it), REPAIRED when the new repair differs from the old one, and
 CLEAN otherwise. A memory with no fail records is CLEAN and returns its old
 repair unchanged.
@@ -897,8 +907,8 @@ Fuse record
 ~~~~~~~~~~~
 
 The fuse array has 4,096 bits; array bit ``a`` is bit ``a mod 32`` of OTP word
-``floor(a / 32)``. Records are 68 bits, record slot ``i`` at array bits ``68i``
-to ``68i + 67``, 60 slots in all.
+``floor(a / 32)``. Records are 70 bits, record slot ``i`` at array bits ``70i``
+to ``70i + 69``, 58 slots in all.
 
 .. list-table:: Record (bit offsets within the slot)
    :header-rows: 1
@@ -915,14 +925,14 @@ to ``68i + 67``, 60 slots in all.
    * - 9:6
      - header check, CRC-4 (polynomial ``x^4 + x + 1``, initial 0) over bits 0
        to 5 taken from bit 0
-   * - 51:10
-     - the memory's repair, in the 42-bit layout
-   * - 67:52
-     - CRC-16/CCITT (``0x1021``, initial ``0xFFFF``) over record bits 0 to 51
+   * - 53:10
+     - the memory's repair, in the 44-bit layout
+   * - 69:54
+     - CRC-16/CCITT (``0x1021``, initial ``0xFFFF``) over record bits 0 to 53
        then the 4 bits of the memory index, each from bit 0
 
 A check value is stored with its bit ``k`` at record bit ``6 + k`` (CRC-4) or
-``52 + k`` (CRC-16). A record's memory index is the previous record's index
+``54 + k`` (CRC-16). A record's memory index is the previous record's index
 plus 1 plus its skip, or its skip on a pass's first record. A blank slot reads all zeros. The image
 ends after the last non-blank slot; a non-blank slot whose start bit reads 0
 is a record with a failed header.
@@ -1282,11 +1292,11 @@ STEP keeps the last step after a run, and MEM_FAIL is cleared at START.
      - read
      - last status per memory, 2 bits each: 0 untested, 1 clean, 2 repaired,
        3 unrepairable
-   * - 77:36
+   * - 79:36
      - REPAIR
      - read
      - repair image of MEM_SEL
-   * - 78, 79
+   * - 80, 81
      - CHANGED, FLAG
      - read
      - changed and flag bits of MEM_SEL

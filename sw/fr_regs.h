@@ -120,9 +120,9 @@
 #define FR_BR_STATUS_LSB 4
 #define FR_BR_STATUS_W 32
 #define FR_BR_REPAIR_LSB 36
-#define FR_BR_REPAIR_W 42
-#define FR_BR_CHANGED 78
-#define FR_BR_FLAG 79
+#define FR_BR_REPAIR_W 44
+#define FR_BR_CHANGED 80
+#define FR_BR_FLAG 81
 
 /* fuse control and status */
 #define FR_FU_PROGRAM 0

@@ -62,7 +62,9 @@ localparam FR_REP_R0_VALID = 18;
 localparam FR_REP_R0_LSB = 19;
 localparam FR_REP_R1_VALID = 30;
 localparam FR_REP_R1_LSB = 31;
-localparam FR_REP_W = 42;
+localparam FR_REP_R0_BAD = 42;
+localparam FR_REP_R1_BAD = 43;
+localparam FR_REP_W = 44;
 
 // BIRA result per memory
 localparam [1:0] FR_BR_UNTESTED = 2'd0;
@@ -78,18 +80,18 @@ localparam FR_REC_SKIP_W = 4;
 localparam FR_REC_HCHK_LSB = 6;
 localparam FR_REC_HCHK_W = 4;
 localparam FR_REC_REP_LSB = 10;
-localparam FR_REC_CRC_LSB = 52;
-localparam FR_REC_W = 68;
-localparam FR_REC_SLOTS = 60;
+localparam FR_REC_CRC_LSB = 54;
+localparam FR_REC_W = 70;
+localparam FR_REC_SLOTS = 58;
 localparam FR_REC_SLOT_W = 6;
 localparam FR_REC_HDR_BITS = 6;
-localparam FR_REC_CRC_MSG_BITS = 56;
+localparam FR_REC_CRC_MSG_BITS = 58;
 
 // header check CRC-4: poly x^4+x+1, init 0, record bits 0 to 5 in order
 localparam [3:0] FR_CRC4_POLY = 4'h3;
 localparam [3:0] FR_CRC4_INIT = 4'h0;
 
-// record CRC-16: record bits 0 to 51 then memory index bits 0 to 3
+// record CRC-16: record bits 0 to 53 then memory index bits 0 to 3
 localparam [15:0] FR_REC_CRC_POLY = 16'h1021;
 localparam [15:0] FR_REC_CRC_INIT = 16'hFFFF;
 

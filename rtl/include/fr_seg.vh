@@ -115,9 +115,9 @@ localparam FR_BR_MEM_SEL_W = 4;
 localparam FR_BR_STATUS_LSB = 4;
 localparam FR_BR_STATUS_W = 32;
 localparam FR_BR_REPAIR_LSB = 36;
-localparam FR_BR_REPAIR_W = 42;
-localparam FR_BR_CHANGED = 78;
-localparam FR_BR_FLAG = 79;
+localparam FR_BR_REPAIR_W = 44;
+localparam FR_BR_CHANGED = 80;
+localparam FR_BR_FLAG = 81;
 
 // fuse control and status
 localparam FR_FU_PROGRAM = 0;
