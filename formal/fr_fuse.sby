@@ -6,23 +6,25 @@ cover
 
 [options]
 otp: timeout 900
+otp: depth 6
 chain: timeout 900
 chain_program_reload: timeout 900
 chain_program_reload: mode prove
-# A START accepted while a PROGRAM with RELOAD is still programming lets the
-# reload shift the repair chain in the middle of a step (see the test plan).
-chain_program_reload: expect fail
-cover: timeout 900
+cover: timeout 1200
 otp: mode prove
 chain: mode prove
 cover: mode cover
-cover: depth 250
+# A program pulse needs a reload, a step end and a record built first, so it
+# comes near step 214. Checking starts at step 200 to keep the run short.
+cover: depth 220
+cover: skip 200
 
 [engines]
-otp: abc pdr
+# k-induction, strengthened by the helper invariants of the harness
+otp: smtbmc yices
 chain: abc pdr
 chain_program_reload: abc pdr
-cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 otp: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=0
@@ -32,7 +34,8 @@ cover: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_
 prep -top fr_fuse_prop
 
 [files]
-../build/formal/reduced/fr_mem.vh
+# the reduced header, from formal/Makefile
+fr_mem.vh $FR_FUSE_MEM_VH
 ../rtl/include/fr_seg.vh
 ../rtl/include/fr_build.vh
 ../rtl/include/fr_mem_fn.vh

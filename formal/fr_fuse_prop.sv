@@ -3,7 +3,7 @@
 // or may not burn it, and a sense of its word returns its state. No pulse may
 // reach it while it is burned. The repair chain may shift only while the fuse
 // controller owns it: during a reload, or between the last BIRA result of a
-// step and the step-done strobe.
+// step and the step-done strobe. A run never sees repair-done low.
 module fr_fuse_prop #(
     parameter PROPERTY = 0,
     parameter NUM_MEMS = 1,
@@ -20,7 +20,7 @@ module fr_fuse_prop #(
     input wire         mbist_busy,
     input wire [  3:0] br_done,
     input wire [  7:0] br_status,
-    input wire [167:0] br_repair,
+    input wire [175:0] br_repair,
     input wire [  3:0] br_changed,
     input wire         tap_wr_fuse,
     input wire [ 13:0] tap_wr_fuse_data,
@@ -121,6 +121,56 @@ module fr_fuse_prop #(
       assert (!burned);
   end
 
+  // Helper invariants that make the OTP rule inductive: the macro sequencer
+  // runs exactly the operation the fuse sequencer waits for, at the word under
+  // the stream position, and a held word shows the tracked bit as it is until
+  // the stream has passed it.
+  localparam [2:0] OP_IDLE = 3'd0;
+  localparam [2:0] OP_ACTIVE = 3'd2;
+  localparam [2:0] OP_HOLD = 3'd3;
+  localparam [2:0] OP_READ = 3'd4;
+  localparam [3:0] SEQ_STREAM = 4'd2;
+  localparam [3:0] SEQ_BURN = 4'd11;
+
+  wire [2:0] op_state = u_dut.u_seq.u_otp.state_q;
+  wire [3:0] seq_state = u_dut.u_seq.state_q;
+  wire op_prog_mode = u_dut.u_seq.u_otp.prog_mode_q;
+  wire [6:0] op_addr = u_dut.u_seq.u_otp.addr_q;
+  wire [4:0] op_bit = u_dut.u_seq.u_otp.bit_q;
+  wire seq_sense_wait = u_dut.u_seq.sense_wait_q;
+  wire seq_pulse_wait = u_dut.u_seq.pulse_wait_q;
+  wire seq_word_valid = u_dut.u_seq.word_valid_q;
+  wire [31:0] seq_word = u_dut.u_seq.word_q;
+  wire [6:0] seq_word_addr = u_dut.u_seq.array_bit_q[11:5];
+  wire [4:0] seq_bit = u_dut.u_seq.array_bit_q[4:0];
+
+  always @* begin
+    if (PROPERTY == 0 && rst_n && !first) begin
+      assert (op_state <= OP_READ);
+      assert ((op_state != OP_IDLE) == (seq_sense_wait || seq_pulse_wait));
+      assert (!(seq_sense_wait && seq_pulse_wait));
+      assert (u_dut.u_seq.u_otp.prog_q == (op_state == OP_ACTIVE && op_prog_mode));
+      assert (u_dut.u_seq.u_otp.sense_q == (op_state == OP_ACTIVE && !op_prog_mode));
+      if (prog_q) assert ((op_state == OP_ACTIVE || op_state == OP_HOLD) && op_prog_mode);
+      if (sense_q) assert ((op_state == OP_ACTIVE || op_state == OP_HOLD) && !op_prog_mode);
+      if (op_state == OP_HOLD && !op_prog_mode) assert (sense_q);
+      if (op_state == OP_READ) assert (!op_prog_mode);
+      if (op_state == OP_READ || sense_q) assert (sense_addr == op_addr);
+      if (op_state == OP_READ) assert (read_valid == (op_addr == track_addr));
+      if (op_state == OP_READ && read_valid) assert (read_burned == burned);
+      if (seq_sense_wait) begin
+        assert (!op_prog_mode && op_addr == seq_word_addr && !seq_word_valid);
+        assert (seq_state == SEQ_STREAM || seq_state == SEQ_BURN);
+      end
+      if (seq_pulse_wait) begin
+        assert (op_prog_mode && op_addr == seq_word_addr && op_bit == seq_bit);
+        assert (seq_word_valid && !seq_word[seq_bit] && seq_state == SEQ_BURN);
+      end
+      if (seq_word_valid && seq_word_addr == track_addr && seq_bit <= track_bit)
+        assert (seq_word[track_bit] == burned);
+    end
+  end
+
   // MBIST side: a run starts only after the reload and not within three
   // cycles of a fuse segment write, because segment updates reach the units
   // one at a time through the handshake crossing. Each group reports once per
@@ -148,9 +198,8 @@ module fr_fuse_prop #(
       if (!mbist_busy) assume (br_done == 4'd0);
       assume ((br_done & collected) == 4'd0);
       if (!mbist_busy && busy_q) assume (collected == 4'd0);
-      // A PROGRAM and RELOAD in one write reloads after the pass, possibly
-      // during a run that started while the pass was programmed. Only the
-      // variant that shows this keeps such writes.
+      // Only the variant that checks PROGRAM and RELOAD in one write keeps
+      // such writes, so the plain chain proof stays small.
       if (PROPERTY == 1) assume (!(tap_wr_fuse && tap_wr_fuse_data[1:0] == 2'b11));
     end
   end
@@ -169,6 +218,7 @@ module fr_fuse_prop #(
       assert (!mbist_busy || collected == 4'hf);
       assert (!repair_done || mbist_busy);
     end
+    if ((PROPERTY == 1 || PROPERTY == 3) && rst_n && mbist_busy) assert (repair_done);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Assertions for fr_fuse: OTP strobe rules and the step end handshake
+// Assertions for fr_fuse: OTP strobe rules, chain ownership and the step end handshake
 module fr_fuse_chk #(
     parameter NUM_MEMS = 8,
     parameter [32*16-1:0] MEM_LIST = {32 * 16{1'b0}}
@@ -17,8 +17,7 @@ module fr_fuse_chk #(
     input wire [7:0] pulse_width_q,
     input wire [3:0] sense_width_q,
     input wire repair_done,
-    input wire tap_wr_fuse,
-    input wire [1:0] tap_wr_fuse_action
+    input wire reload_start
 );
 
   `include "fr_mem.vh"
@@ -132,17 +131,15 @@ module fr_fuse_chk #(
     assert property (@(posedge clk) disable iff (!checking) !otp_prog);
   end
 
-  // A PROGRAM with RELOAD reloads after its pass, possibly during a run that
-  // started meanwhile, so the ownership check stops after such a write.
-  logic program_reload_seen_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) program_reload_seen_q <= 1'b0;
-    else if (tap_wr_fuse && &tap_wr_fuse_action) program_reload_seen_q <= 1'b1;
-  end
-
+  // chain ownership
   a_chain_owner :
-  assert property (@(posedge clk) disable iff (!checking || program_reload_seen_q)
-      rc_shift |-> !repair_done || mbist_busy);
+  assert property (@(posedge clk) disable iff (!checking) rc_shift |-> !repair_done || mbist_busy);
+
+  a_run_with_repair :
+  assert property (@(posedge clk) disable iff (!checking) mbist_busy |-> repair_done);
+
+  a_reload_drops_done :
+  assert property (@(posedge clk) disable iff (!checking) reload_start |=> !repair_done);
 
   a_chain_between_steps :
   assert property (@(posedge clk) disable iff (!checking) (rc_shift && mbist_busy) |-> &collected_q);
@@ -162,20 +159,19 @@ bind fr_fuse fr_fuse_chk #(
     .NUM_MEMS(NUM_MEMS),
     .MEM_LIST(MEM_LIST)
 ) u_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .otp_addr          (otp_addr),
-    .otp_bit           (otp_bit),
-    .otp_prog          (otp_prog),
-    .otp_sense         (otp_sense),
-    .otp_rdata         (otp_rdata),
-    .rc_shift          (rc_shift),
-    .mbist_busy        (mbist_busy),
-    .br_done           (br_done),
-    .fu_step_done      (fu_step_done),
-    .pulse_width_q     (pulse_width_q),
-    .sense_width_q     (sense_width_q),
-    .repair_done       (repair_done),
-    .tap_wr_fuse       (tap_wr_fuse),
-    .tap_wr_fuse_action(tap_wr_fuse_data[1:0])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .otp_addr     (otp_addr),
+    .otp_bit      (otp_bit),
+    .otp_prog     (otp_prog),
+    .otp_sense    (otp_sense),
+    .otp_rdata    (otp_rdata),
+    .rc_shift     (rc_shift),
+    .mbist_busy   (mbist_busy),
+    .br_done      (br_done),
+    .fu_step_done (fu_step_done),
+    .pulse_width_q(pulse_width_q),
+    .sense_width_q(sense_width_q),
+    .repair_done  (repair_done),
+    .reload_start (reload_start)
 );

@@ -1,6 +1,6 @@
 // Fuse sequencer: reload, programming and readback of the OTP record stream.
-// Every pass over the array is bit serial. One sensed word and one 68-bit
-// record register feed serial CRC-4 and CRC-16 engines, and the record is
+// Every pass over the array is bit serial. One sensed word and one record
+// register feed serial CRC-4 and CRC-16 engines, and the record is
 // judged once its last bit is in. Programming builds each record in the same
 // register, burns its 1 bits that still read 0, then streams the new slots
 // back through the reload path to check them.
@@ -102,6 +102,7 @@ module fr_fuse_seq (
   localparam SINCE_W = FR_REC_SLOT_W;
   localparam CANDIDATE_W = 7;
   localparam [SLOT_BIT_W-1:0] LAST_RECORD_BIT = FR_REC_W - 1;
+  localparam [ARRAY_BIT_W-1:0] RECORD_BITS = FR_REC_W;
   localparam [FR_REC_SLOT_W-1:0] LAST_SLOT = FR_REC_SLOTS - 1;
   localparam PROGRAMMING = (FR_HAS_PROGRAM != 0);
   localparam integer LAST_MEM_INDEX = NUM_MEMS - 1;
@@ -233,7 +234,7 @@ module fr_fuse_seq (
   wire [FR_REC_W-1:0] record_preload = {
     {CRC16_W{1'b0}}, rd_repair, {CRC4_W{1'b0}}, skip_q, first_q, 1'b1
   };
-  wire [ARRAY_BIT_W-1:0] records_bit = {records_q, 6'b0} + {{(ARRAY_BIT_W - FR_REC_SLOT_W - 2) {1'b0}}, records_q, 2'b0};
+  wire [ARRAY_BIT_W-1:0] records_bit = {{(ARRAY_BIT_W - FR_REC_SLOT_W) {1'b0}}, records_q} * RECORD_BITS;
   wire [CANDIDATE_W-1:0] pass_end = {1'b0, records_q} + {{(CANDIDATE_W - MEM_COUNT_W) {1'b0}}, count_q};
   wire fits = (pass_end <= FR_REC_SLOTS);
   wire need_pulse = record_q[0] && !stream_bit;
@@ -315,7 +316,10 @@ module fr_fuse_seq (
       end
 
       case (state_q)
+        // A RELOAD drops repair-done at once, also behind a PROGRAM, so that
+        // no MBIST run can start before the reload has shifted the chain.
         ST_IDLE: begin
+          if (reload_start) repair_done_q <= 1'b0;
           if (PROGRAMMING && program_start) begin
             reload_pending_q <= reload_start;
             full_q <= 1'b0;
