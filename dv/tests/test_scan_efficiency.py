@@ -136,10 +136,8 @@ def check(seed, build):
 
 
 # seeds above the shift-rate bound that miss the figure, listed as known issues
-KNOWN_MISSES = {
-    11: "known issue: F = 125, 96.93 percent measured; the capture round trip leaves about 9 idle "
-        "head cycles per pattern where the F / 128 bound leaves room for about 7",
-}
+# seeds that miss 97 percent for a reason other than the F / 128 bound
+KNOWN_MISSES = {}
 
 
 def seed_params(seeds):

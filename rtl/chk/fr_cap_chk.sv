@@ -12,7 +12,9 @@ module fr_cap_chk #(
     input logic [  NUM_DOMAINS-1:0] cap_req,
     input logic [2*NUM_DOMAINS-1:0] cap_pulses,
     input logic [  NUM_DOMAINS-1:0] ack_sync,
-    input logic [  NUM_DOMAINS-1:0] dead
+    input logic [  NUM_DOMAINS-1:0] dead,
+    input logic [              7:0] settle_q,
+    input logic [              7:0] window_q
 );
 
   genvar d;
@@ -62,14 +64,67 @@ module fr_cap_chk #(
   done_while_busy :
   assert property (@(posedge clk) disable iff (!checking) cap_done |-> cap_busy);
 
+  // A domain that goes dead after the release reports outside a sequence.
   fault_with_done :
-  assert property (@(posedge clk) disable iff (!checking) cap_fault |-> cap_done);
+  assert property (@(posedge clk) disable iff (!checking) cap_fault |-> cap_done || !cap_busy);
 
   scan_en_high_when_idle :
   assert property (@(posedge clk) disable iff (!checking) !cap_busy |-> scan_en);
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!checking) cap_start |-> !cap_busy || cap_done);
+
+  // SETTLE and WINDOW, counted in cycles from the edge that starts each wait
+  localparam COUNT_W = 9;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  logic scan_en_q;
+  logic [NUM_DOMAINS-1:0] req_q;
+  logic [NUM_DOMAINS-1:0] ack_sync_q;
+  logic [COUNT_W-1:0] since_fall;
+  logic [COUNT_W-1:0] since_rise;
+  logic [COUNT_W-1:0] since_ack;
+
+  wire [COUNT_W-1:0] settle_min = (settle_q == 8'd0) ? 9'd1 : {1'b0, settle_q};
+  wire [COUNT_W-1:0] window_min = (window_q == 8'd0) ? 9'd1 : {1'b0, window_q};
+  wire scan_en_fell = scan_en_q && !scan_en;
+  wire scan_en_rose = !scan_en_q && scan_en;
+  wire live_ack_rose = |(ack_sync & ~ack_sync_q & cap_req & ~dead);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_en_q  <= 1'b1;
+      req_q      <= '0;
+      ack_sync_q <= '0;
+      since_fall <= COUNT_MAX;
+      since_rise <= COUNT_MAX;
+      since_ack  <= COUNT_MAX;
+    end else begin
+      scan_en_q <= scan_en;
+      req_q <= cap_req;
+      ack_sync_q <= ack_sync;
+      since_fall <= scan_en_fell ? 9'd1 : (since_fall == COUNT_MAX) ? COUNT_MAX : since_fall + 9'd1;
+      since_rise <= scan_en_rose ? 9'd1 : (since_rise == COUNT_MAX) ? COUNT_MAX : since_rise + 9'd1;
+      since_ack <= live_ack_rose ? 9'd1 : (since_ack == COUNT_MAX) ? COUNT_MAX : since_ack + 9'd1;
+    end
+  end
+
+  // A request waits SETTLE cycles after scan_en falls, longer behind a high acknowledge.
+  generate
+    for (d = 0; d < NUM_DOMAINS; d = d + 1) begin : g_settle
+      request_after_settle :
+      assert property (@(posedge clk) disable iff (!checking)
+          cap_req[d] && !req_q[d] |-> !scan_en && since_fall >= settle_min);
+    end
+  endgenerate
+
+  // scan_en rises at least WINDOW cycles after the last acknowledge of the sequence.
+  window_before_scan_en :
+  assert property (@(posedge clk) disable iff (!checking) scan_en_rose |-> since_ack >= window_min);
+
+  // The release comes exactly SETTLE cycles after scan_en rises.
+  release_after_settle :
+  assert property (@(posedge clk) disable iff (!checking) cap_done |-> scan_en && since_rise == settle_min);
 
   // Reset values are checked from the second clock edge of a reset, because a
   // reset that is already low at time zero only takes effect on a clock edge.

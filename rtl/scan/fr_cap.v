@@ -1,8 +1,9 @@
-// Shift/capture sequencer. On cap_start it lowers scan_en, waits SETTLE, runs a
-// four-phase request/acknowledge with each enabled clock domain that is not dead,
-// waits WINDOW, raises scan_en, waits SETTLE again and pulses cap_done. Each domain
-// has its own handshake with the TIMEOUT and RELEASE bounds. Segment writes are held
-// as pending and applied only while the scan path is quiet.
+// Shift/capture sequencer. On cap_start it lowers scan_en, waits SETTLE, raises a
+// request to each enabled clock domain that is not dead, and once every request is
+// acknowledged waits WINDOW, raises scan_en, waits SETTLE again and pulses cap_done.
+// Each domain finishes its four-phase handshake on its own (request down, acknowledge
+// down) while the next pattern shifts, under the TIMEOUT and RELEASE bounds. Segment
+// writes are held as pending and applied only while the scan path is quiet.
 module fr_cap (
     clk,
     rst_n,
@@ -98,6 +99,8 @@ module fr_cap (
   wire start_accept;
   wire launch;
   wire handshake_done;
+  wire seq_open;
+  wire fault_event;
 
   // domains
   wire [NUM_DOMAINS-1:0] ack_sync;
@@ -106,6 +109,7 @@ module fr_cap (
   wire [FR_CAP_PULSE_W*NUM_DOMAINS-1:0] pulses;
   wire [NUM_DOMAINS-1:0] dead;
   wire [NUM_DOMAINS-1:0] dom_running;
+  wire [NUM_DOMAINS-1:0] dom_waiting;
   wire [NUM_DOMAINS-1:0] dom_timeout;
   wire [NUM_DOMAINS-1:0] dom_new_dead;
   reg timeout_sticky_q;
@@ -134,7 +138,8 @@ module fr_cap (
   // pending write in place, so a read-back scan never undoes a pending change.
   assign write_accept = tap_wr_cap && (tap_wr_cap_data[FR_CAP_CLEAR] ||
       (tap_wr_cap_data[CFG_W-1:0] != cfg_rd));
-  assign apply = pend_q && host_quiet && (seq_q == SEQ_IDLE) && !cap_start && !tap_wr_cap;
+  assign apply = pend_q && host_quiet && (seq_q == SEQ_IDLE) && !(|dom_running) && !cap_start &&
+      !tap_wr_cap;
   assign apply_clear = apply && pend_data_q[FR_CAP_CLEAR];
 
   always @(posedge clk or negedge rst_n) begin
@@ -176,7 +181,9 @@ module fr_cap (
   assign launch = (seq_q == SEQ_SETTLE_LOW) && (seq_count_q <= 1) && ack_live_q[1];
   // A start in the cap_done cycle begins the next sequence at once.
   assign start_accept = cap_start && (seq_q == SEQ_IDLE || seq_q == SEQ_DONE);
-  assign handshake_done = (seq_q == SEQ_HANDSHAKE) && !(|dom_running);
+  // The sequence goes on at the acknowledge; dropping the request and seeing the
+  // acknowledge fall overlap with the window, settle and the next shifts.
+  assign handshake_done = (seq_q == SEQ_HANDSHAKE) && !(|dom_waiting);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,10 +200,17 @@ module fr_cap (
           if (launch) seq_q <= SEQ_HANDSHAKE;
           else if (seq_count_q > 1) seq_count_q <= seq_count_q - 1'b1;
         end
+        // The acknowledge cycle is the first window cycle.
         SEQ_HANDSHAKE: begin
           if (handshake_done) begin
-            seq_q       <= SEQ_WINDOW;
-            seq_count_q <= window_q;
+            if (window_q <= 1) begin
+              seq_q       <= SEQ_SETTLE_HIGH;
+              seq_count_q <= settle_q;
+              scan_en_q   <= 1'b1;
+            end else begin
+              seq_q       <= SEQ_WINDOW;
+              seq_count_q <= window_q - 1'b1;
+            end
           end
         end
         SEQ_WINDOW: begin
@@ -217,10 +231,16 @@ module fr_cap (
     end
   end
 
+  // A fault inside a sequence is reported with its cap_done. A domain can also go
+  // dead after the release, while its acknowledge should be falling, and that
+  // fault is reported at once.
+  assign fault_event = |dom_timeout || |dom_new_dead;
+  assign seq_open = (seq_q != SEQ_IDLE) && (seq_q != SEQ_DONE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_fault_q <= 1'b0;
     else if (start_accept) seq_fault_q <= 1'b0;
-    else if (|dom_timeout || |dom_new_dead) seq_fault_q <= 1'b1;
+    else if (seq_open && fault_event) seq_fault_q <= 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -251,10 +271,14 @@ module fr_cap (
       reg dead_q;
       reg revive_q;
       wire expired;
+      wire launch_domain;
 
       assign expired = (count_q == {BOUND_W{1'b0}});
+      assign launch_domain = launch && domain_en_q[g] && !dead_q;
 
       assign dom_running[g] = (state_q != DOM_IDLE) && (state_q != DOM_HELD);
+      assign dom_waiting[g] = (state_q == DOM_WAIT_LOW) ||
+          (((state_q == DOM_REQ) || (state_q == DOM_LATE)) && !ack_sync[g]);
       assign dom_timeout[g] = (state_q == DOM_REQ) && !ack_sync[g] && expired;
       assign dom_new_dead[g] = expired && (((state_q == DOM_WAIT_LOW) && ack_sync[g]) ||
           ((state_q == DOM_LATE) && !ack_sync[g]) || ((state_q == DOM_DROP) && ack_sync[g]));
@@ -268,7 +292,7 @@ module fr_cap (
         end else begin
           case (state_q)
             DOM_IDLE: begin
-              if (launch && domain_en_q[g] && !dead_q) begin
+              if (launch_domain) begin
                 if (ack_sync[g]) begin
                   state_q <= DOM_WAIT_LOW;
                   count_q <= release_q;
@@ -310,9 +334,20 @@ module fr_cap (
               end
             end
 
+            // A request due while the acknowledge of the last one is still high
+            // waits for it under the RELEASE bound already running.
             DOM_DROP: begin
-              if (!ack_sync[g] || expired) state_q <= DOM_IDLE;
-              else count_q <= count_q - 1'b1;
+              if (launch_domain && !ack_sync[g]) begin
+                state_q   <= DOM_REQ;
+                count_q   <= timeout_q;
+                request_q <= 1'b1;
+                pulses_q  <= pulses_cfg_q[FR_CAP_PULSE_W*g+:FR_CAP_PULSE_W];
+              end else if (!ack_sync[g] || expired) begin
+                state_q <= DOM_IDLE;
+              end else begin
+                state_q <= launch_domain ? DOM_WAIT_LOW : DOM_DROP;
+                count_q <= count_q - 1'b1;
+              end
             end
 
             // dead with its request still high
@@ -353,7 +388,7 @@ module fr_cap (
   assign cap_pulses = pulses;
   assign cap_busy = (seq_q != SEQ_IDLE);
   assign cap_done = (seq_q == SEQ_DONE);
-  assign cap_fault = (seq_q == SEQ_DONE) && seq_fault_q;
+  assign cap_fault = (cap_done && seq_fault_q) || (!seq_open && fault_event);
   assign cap_upd_pending = pend_q;
   assign cap_fault_any = timeout_sticky_q || (|dead);
 
