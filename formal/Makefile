@@ -12,17 +12,19 @@ SBY := sby -f
 PROOFS := \
   fr_hs.prove \
   fr_hs.resets \
+  fr_hs.cover \
   fr_host.prove \
   fr_host.cover \
   fr_node_ring.cover \
   fr_node_ring.bmc \
+  fr_node_ring.prove \
+  fr_fuse.otp \
   fr_fuse.chain \
   fr_fuse.chain_program_reload
 
-# Outside CI (make formal-long): the OTP proof was still undecided after
-# 900 s and its cover never reached a program pulse, so neither can pass yet.
+# Outside CI (make formal-long): the fuse cover takes about 10 minutes to
+# reach a program pulse.
 LONG := \
-  fr_fuse.otp \
   fr_fuse.cover
 
 .PHONY: all long clean $(PROOFS) $(LONG)
@@ -36,11 +38,12 @@ long: $(LONG)
 $(BUILD)/reduced/fr_mem.vh: ../rtl/include/fr_mem.vh
 	@mkdir -p $(dir $@)
 	sed -e 's/^localparam FR_OTP_WORDS = 128;/localparam FR_OTP_WORDS = 3;/' \
-	    -e 's/^localparam FR_REC_SLOTS = 60;/localparam FR_REC_SLOTS = 1;/' \
+	    -e 's/^localparam FR_REC_SLOTS = 58;/localparam FR_REC_SLOTS = 1;/' \
 	    -e 's/^localparam FR_FUSE_BITS = 4096;/localparam FR_FUSE_BITS = 96;/' $< > $@
 	@grep -q "FR_OTP_WORDS = 3;" $@ && grep -q "FR_REC_SLOTS = 1;" $@ && grep -q "FR_FUSE_BITS = 96;" $@
 
 fr_fuse.otp fr_fuse.chain fr_fuse.chain_program_reload fr_fuse.cover: $(BUILD)/reduced/fr_mem.vh
+fr_fuse.otp fr_fuse.chain fr_fuse.chain_program_reload fr_fuse.cover: export FR_FUSE_MEM_VH := $(abspath $(BUILD))/reduced/fr_mem.vh
 
 $(PROOFS) $(LONG):
 	@mkdir -p $(BUILD)

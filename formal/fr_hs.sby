@@ -1,24 +1,30 @@
 [tasks]
 prove
 resets
+cover
 
 [options]
 multiclock on
-mode prove
-# A reset of either side in mid-transfer can deliver an update twice, or
-# deliver data the source never handed over (see the test plan). This task
-# is kept as an expected failure until the wrapper is changed.
-resets: expect fail
+prove: mode prove
+resets: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc pdr
+prove: abc pdr
+resets: abc pdr
+cover: smtbmc boolector
 
 [script]
-prove: read_slang -D FORMAL fr_sync2.v fr_hs.v fr_hs_prop.sv --top fr_hs_prop -G RESETS=0
-resets: read_slang -D FORMAL fr_sync2.v fr_hs.v fr_hs_prop.sv --top fr_hs_prop -G RESETS=1
+read_slang fr_rst_sync.v fr_sync2.v fr_hs.v --top fr_hs -G WIDTH=4
+read_verilog -sv -formal fr_hs_prop.sv
+prove: chparam -set RESETS 0 fr_hs_prop
+resets: chparam -set RESETS 1 fr_hs_prop
+cover: chparam -set RESETS 1 fr_hs_prop
 prep -top fr_hs_prop
 
 [files]
+../rtl/wrap/fr_rst_sync.v
 ../rtl/wrap/fr_sync2.v
 ../rtl/wrap/fr_hs.v
 fr_hs_prop.sv

@@ -1,7 +1,9 @@
-// Four-phase rules of the handshake crossing
+// Four-phase rules and transfers of the handshake crossing
 module fr_hs_chk #(
     parameter WIDTH = 8,
-    parameter DELIVERY_EDGES = 4
+    parameter DELIVERY_EDGES = 3,
+    parameter RELEASE_EDGES = 2,
+    parameter FIRST_TAKE_EDGE = 5
 ) (
     input logic             src_clk,
     input logic             src_rst_n,
@@ -15,12 +17,13 @@ module fr_hs_chk #(
     input logic [WIDTH-1:0] src_hold_q,
     input logic             dst_clk,
     input logic             dst_rst_n,
+    input logic             dst_hs_rst_n,
     input logic             dst_req_sync,
     input logic             dst_ack_q,
     input logic             dst_valid_q
 );
 
-  // Checks on each side start after its first clock edge in reset, because the
+  // Checks start once each side has had a clock edge in reset, because the
   // state before it is arbitrary in simulation from random initial values.
   logic src_reset_seen;
   logic dst_reset_seen;
@@ -38,101 +41,124 @@ module fr_hs_chk #(
     if (!dst_rst_n) dst_reset_seen <= 1'b1;
   end
 
-  wire src_checking = src_rst_n && src_reset_seen;
-  wire dst_checking = dst_rst_n && dst_reset_seen;
+  wire both_rst_n = src_rst_n && dst_rst_n;
+  wire both_seen = src_reset_seen && dst_reset_seen;
+  wire checking = both_rst_n && both_seen;
+
+  // resets of either side, counted
+  integer reset_count;
+
+  initial reset_count = 0;
+
+  always @(negedge src_rst_n or negedge dst_rst_n) begin
+    reset_count <= reset_count + 1;
+  end
+
+  // nothing taken or given in reset
+  ready_low_in_reset :
+  assert property (@(posedge src_clk) disable iff (!both_seen) !both_rst_n |-> !src_ready);
+
+  valid_low_in_reset :
+  assert property (@(posedge dst_clk) disable iff (!both_seen) !both_rst_n |-> !dst_valid);
 
   // source side
   hold_stable :
-  assert property (@(posedge src_clk) disable iff (!src_checking) src_req_q |=> !src_req_q || $stable(
+  assert property (@(posedge src_clk) disable iff (!checking) src_req_q |=> !src_req_q || $stable(
       src_hold_q
   ));
 
   no_req_under_ack :
-  assert property (@(posedge src_clk) disable iff (!src_checking)
+  assert property (@(posedge src_clk) disable iff (!checking)
       !src_req_q && src_ack_sync |=> !src_req_q);
 
+  // A reset pulse that falls between two edges also drops the request.
   req_held_until_ack :
-  assert property (@(posedge src_clk) disable iff (!src_checking)
-      src_req_q && !src_ack_sync |=> src_req_q);
+  assert property (@(posedge src_clk) disable iff (!checking)
+      src_req_q && !src_ack_sync |=> src_req_q || reset_count != $past(
+      reset_count
+  ));
 
   // destination side
   valid_one_cycle :
-  assert property (@(posedge dst_clk) disable iff (!dst_checking) dst_valid_q |=> !dst_valid_q);
+  assert property (@(posedge dst_clk) disable iff (!checking) dst_valid_q |=> !dst_valid_q);
 
   ack_follows_req :
-  assert property (@(posedge dst_clk) disable iff (!dst_checking)
+  assert property (@(posedge dst_clk) disable iff (!checking)
       !dst_ack_q && !dst_req_sync |=> !dst_ack_q);
 
-  // Transfers: one update in flight, delivered once with its own data within
-  // a bound. The reference restarts after a reset of either side, from the
-  // first update offered once the destination is past its second edge and
-  // the old handshake has been idle for three destination edges, because an
-  // update cut by a reset may still arrive or be lost.
-  wire              both_rst_n = src_rst_n && dst_rst_n;
-  logic [      1:0] dst_edges_q;
-  logic             following_q;
-  logic             sent_toggle_q;
-  logic             delivered_toggle_q;
-  logic [WIDTH-1:0] sent_data_q;
-  logic             posted_q;
-  logic [      3:0] wait_edges_q;
-  logic [      1:0] quiet_edges_q;
+  // Transfers. An update is fresh from its accept until the next delivery,
+  // and owed while fresh with no reset of either side since its accept.
+  integer             sent_count;
+  integer             delivered_mark;
+  integer             accept_reset_count;
+  integer             wait_count;
+  integer             wait_edges;
+  integer             settled_wait_edges;
+  integer             src_edges;
+  logic   [WIDTH-1:0] sent_data;
 
-  wire              accept = src_valid && src_ready;
-  wire              in_flight = sent_toggle_q ^ delivered_toggle_q;
-  wire              dst_armed = dst_edges_q >= 2'd2;
-
-  always @(posedge dst_clk or negedge dst_rst_n) begin
-    if (!dst_rst_n) dst_edges_q <= 2'd0;
-    else if (dst_edges_q != 2'd3) dst_edges_q <= dst_edges_q + 2'd1;
+  initial begin
+    sent_count         = 0;
+    delivered_mark     = 0;
+    accept_reset_count = 0;
+    wait_count         = 0;
+    wait_edges         = 0;
+    settled_wait_edges = 0;
+    src_edges          = 0;
   end
 
-  always @(posedge dst_clk or negedge both_rst_n) begin
-    if (!both_rst_n) quiet_edges_q <= 2'd0;
-    else if (quiet_edges_q != 2'd3) begin
-      if (!src_req_q && !dst_req_sync && !dst_ack_q) quiet_edges_q <= quiet_edges_q + 2'd1;
-      else quiet_edges_q <= 2'd0;
+  wire accept = src_valid && src_ready;
+  wire fresh = sent_count != delivered_mark;
+  wire owed = fresh && accept_reset_count == reset_count && both_rst_n;
+
+  always @(posedge src_clk) begin
+    if (accept) begin
+      sent_count         <= sent_count + 1;
+      sent_data          <= src_data;
+      accept_reset_count <= reset_count;
     end
   end
 
-  always @(posedge src_clk or negedge both_rst_n) begin
-    if (!both_rst_n) begin
-      following_q   <= 1'b0;
-      sent_toggle_q <= 1'b0;
-      posted_q      <= 1'b0;
-    end else begin
-      posted_q <= in_flight;
-      if (accept) begin
-        following_q   <= dst_armed && quiet_edges_q == 2'd3 && (following_q || !in_flight);
-        sent_toggle_q <= !sent_toggle_q;
-        sent_data_q   <= src_data;
-        posted_q      <= 1'b0;
-      end
-    end
+  // source edges since both resets ended
+  always @(posedge src_clk or negedge src_rst_n or negedge dst_rst_n) begin
+    if (!src_rst_n || !dst_rst_n) src_edges <= 0;
+    else if (src_edges < 7) src_edges <= src_edges + 1;
   end
 
-  always @(posedge dst_clk or negedge both_rst_n) begin
-    if (!both_rst_n) begin
-      delivered_toggle_q <= 1'b0;
-      wait_edges_q       <= 4'd0;
+  // Destination edges that an owed update has waited, all of them and those
+  // on which the destination half was out of reset.
+  always @(posedge dst_clk) begin
+    if (dst_valid) delivered_mark <= sent_count;
+    if (!owed || dst_valid) begin
+      wait_count         <= sent_count;
+      wait_edges         <= 0;
+      settled_wait_edges <= 0;
+    end else if (wait_count != sent_count) begin
+      wait_count         <= sent_count;
+      wait_edges         <= 1;
+      settled_wait_edges <= dst_hs_rst_n ? 1 : 0;
     end else begin
-      if (dst_valid) delivered_toggle_q <= !delivered_toggle_q;
-      if (!in_flight || dst_valid || !posted_q) wait_edges_q <= 4'd0;
-      else if (wait_edges_q != 4'hf) wait_edges_q <= wait_edges_q + 4'd1;
+      wait_edges <= wait_edges + 1;
+      if (dst_hs_rst_n) settled_wait_edges <= settled_wait_edges + 1;
     end
   end
 
   one_in_flight :
-  assert property (@(posedge src_clk) disable iff (!src_checking || !dst_checking || !following_q)
-      accept |-> !in_flight);
+  assert property (@(posedge src_clk) disable iff (!checking) accept |-> !owed);
 
-  delivered_once_in_order :
-  assert property (@(posedge dst_clk) disable iff (!src_checking || !dst_checking || !following_q)
-      dst_valid |-> in_flight && dst_data == sent_data_q);
+  first_take_edge :
+  assert property (@(posedge src_clk) disable iff (!checking)
+      accept |-> src_edges >= FIRST_TAKE_EDGE - 1);
+
+  delivered_once :
+  assert property (@(posedge dst_clk) disable iff (!checking) dst_valid |-> fresh);
+
+  delivered_own_data :
+  assert property (@(posedge dst_clk) disable iff (!checking) dst_valid |-> dst_data == sent_data);
 
   delivered_within_bound :
-  assert property (@(posedge dst_clk) disable iff (!src_checking || !dst_checking || !following_q)
-      wait_edges_q <= DELIVERY_EDGES);
+  assert property (@(posedge dst_clk) disable iff (!checking)
+      wait_edges <= DELIVERY_EDGES + RELEASE_EDGES && settled_wait_edges <= DELIVERY_EDGES);
 
 endmodule
 
