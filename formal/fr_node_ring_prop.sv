@@ -309,6 +309,71 @@ module fr_node_ring_prop #(
       assign ring_eop[g+1] = r_eop;
       assign ring_data[g+1] = r_data;
       assign ring_expect[g+1] = r_expect;
+
+`ifdef FR_NODE_RING_INDUCTION
+      // Strengthening invariants for the unbounded proof. They tie the
+      // node's position registers to the payload words counted at its input.
+
+      // slots started and done before the next payload word
+      reg [POS_W-1:0] slot_first[MAX_SLOTS+1];
+      reg [COUNT_W-1:0] started;
+      reg [COUNT_W-1:0] finished;
+      reg [POS_W-1:0] next_first;
+      reg [POS_W-1:0] open_first;
+      reg [POS_W-1:0] next_word;
+      integer k;
+      always @* begin
+        started  = 0;
+        finished = 0;
+        for (k = 0; k <= MAX_SLOTS; k = k + 1) begin
+          slot_first[k] = x + k * stride;
+        end
+        for (k = 0; k < MAX_SLOTS; k = k + 1) begin
+          if (live && k < cfg_slots) begin
+            if (slot_first[k] >> WORD_BITS_W < word) started = started + 1'b1;
+            if ((slot_first[k] + w - 1) >> WORD_BITS_W < word) finished = finished + 1'b1;
+          end
+        end
+        next_first = slot_first[started];
+        open_first = started == 0 ? slot_first[0] : slot_first[started-1];
+        next_word  = next_first >> WORD_BITS_W;
+      end
+
+      // position registers
+      always @* begin
+        if (rst_n && live) assert (cfg_en[g]);
+        if (rst_n && !in_pkt) begin
+          assert (!u_ring.live_q);
+          assert (!u_ring.straddle_q);
+        end
+        if (rst_n && in_pkt) begin
+          assert (word <= payload_words);
+          assert (u_ring.count_q == cfg_slots);
+          assert (u_ring.index_q == finished);
+          assert (u_ring.straddle_q == (started != finished));
+          assert (u_ring.live_q == (live && finished < cfg_slots));
+          assert (u_ring.offset_q == next_first[WORD_BITS_W-1:0]);
+          assert (u_ring.skip_q == (next_word > word ? next_word - word : 0));
+          if (u_ring.straddle_q) assert (u_ring.held_offset_q == open_first[WORD_BITS_W-1:0]);
+        end
+      end
+
+      // held bits of a straddling slot
+      always @* begin
+        if (rst_n && in_pkt && word == track_word + 1 && track_bit != 0)
+          assert (u_ring.held_data_q[track_bit-1] == seen_bit);
+        if (rst_n && in_pkt && live && owns && word == track_word && word == own_end_word &&
+            own_start_word != own_end_word && track_bit < SLOT_W - 1)
+          assert (u_ring.held_wb_q[track_bit] == wb_bit);
+      end
+
+      // the tracked bit arriving from the previous node
+      if (g > 0) begin : g_arrive
+        always @* begin
+          if (rst_n && at_track) assert (ring_data[g][track_bit] == ring_expect[g]);
+        end
+      end
+`endif
     end
   endgenerate
 
@@ -345,5 +410,51 @@ module fr_node_ring_prop #(
     if (rst_n && out_payload && out_word == track_word)
       assert (ring_data[NODES][track_bit] == ring_expect[NODES]);
   end
+
+`ifdef FR_NODE_RING_INDUCTION
+  // Strengthening invariants for the unbounded proof: the source and every
+  // register stage agree with the word counts on both sides of it.
+  always @* begin
+    assert (init_done == rst_n);
+    if (rst_n) begin
+      assert (src_in_pkt == g_node[0].in_pkt);
+      if (src_in_pkt) assert (src_left == payload_words - g_node[0].word);
+    end
+  end
+
+  generate
+    for (g = 0; g < NODES; g = g + 1) begin : g_stage
+      wire ahead_in_pkt;
+      wire [POS_W-1:0] ahead_word;
+      wire behind_in_pkt = g_node[g].in_pkt;
+      wire [POS_W-1:0] behind_word = g_node[g].word;
+      wire stage_valid = g_node[g].r_valid;
+      wire stage_sop = g_node[g].r_sop;
+      wire stage_eop = g_node[g].r_eop;
+      if (g + 1 < NODES) begin : g_node_ahead
+        assign ahead_in_pkt = g_node[g+1].in_pkt;
+        assign ahead_word   = g_node[g+1].word;
+      end else begin : g_output_ahead
+        assign ahead_in_pkt = out_in_pkt;
+        assign ahead_word   = out_word;
+      end
+
+      always @* begin
+        if (rst_n) begin
+          if (stage_sop || stage_eop) assert (stage_valid);
+          assert (!(stage_sop && stage_eop));
+          if (!stage_valid) begin
+            assert (ahead_in_pkt == behind_in_pkt);
+            if (behind_in_pkt) assert (ahead_word == behind_word);
+          end
+          if (stage_sop) assert (behind_in_pkt && behind_word == 0 && !ahead_in_pkt);
+          if (stage_eop) assert (!behind_in_pkt && ahead_in_pkt && ahead_word == payload_words);
+          if (stage_valid && !stage_sop && !stage_eop)
+            assert (behind_in_pkt && ahead_in_pkt && behind_word == ahead_word + 1);
+        end
+      end
+    end
+  endgenerate
+`endif
 
 endmodule
