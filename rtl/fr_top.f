@@ -22,7 +22,9 @@ rtl/mem/fr_coll_therm.v
 rtl/mem/fr_coll_skip.v
 rtl/mem/fr_coll.v
 rtl/mem/fr_grp.v
+rtl/mem/fr_bira_low.v
 rtl/mem/fr_bira_cnt.v
+rtl/mem/fr_bira_rec.v
 rtl/mem/fr_bira_tab.v
 rtl/mem/fr_bira_alloc.v
 rtl/mem/fr_bira.v

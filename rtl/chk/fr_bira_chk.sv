@@ -2,8 +2,9 @@
 module fr_bira_chk #(
     parameter ENTRIES = 5,
     parameter COLS = 144,
+    parameter COL_W = 8,
     parameter ROW_W = 11,
-    parameter REP_W = 42,
+    parameter REP_W = 44,
     parameter DONE_LIMIT = 64
 ) (
     input wire clk,
@@ -17,28 +18,30 @@ module fr_bira_chk #(
     input wire [REP_W-1:0] br_repair,
     input wire [REP_W-1:0] old_repair,
     input wire br_changed,
-    input wire hold,
-    input wire [ENTRIES-1:0] entry_valid,
+    input wire rec_valid,
+    input wire [COLS-1:0] rec_bits,
+    input wire [COL_W-1:0] rec_lo,
+    input wire [COL_W-1:0] rec_hi,
+    input wire [1:0] rec_cnt,
+    input wire [2*ENTRIES-1:0] entry_cnt,
     input wire [ENTRIES*ROW_W-1:0] entry_row,
     input wire [ENTRIES*COLS-1:0] entry_bits,
-    input wire [2*ENTRIES-1:0] entry_cnt,
-    input wire [ENTRIES-1:0] live,
-    input wire [ENTRIES-1:0] row_clear,
+    input wire [ENTRIES*COL_W-1:0] entry_lo,
+    input wire [ENTRIES*COL_W-1:0] entry_hi,
     input wire [COLS-1:0] skip,
     input wire [2*ROW_W-1:0] new_row,
     input wire [1:0] old_skips,
     input wire [1:0] new_skips,
     input wire [1:0] old_row_valid,
     input wire [1:0] new_row_valid,
+    input wire [1:0] spare_bad,
     input wire unrepairable,
-    input wire rec_valid,
     input wire rec_merged,
     input wire rec_row_spared,
-    input wire rec_any,
+    input wire rec_empty,
     input wire rec_no_room,
     input wire rec_covered,
-    input wire [3:0] list_count,
-    input wire ext_found
+    input wire alloc_start
 );
 
   localparam [1:0] UNREPAIRABLE = 2'd3;
@@ -51,41 +54,95 @@ module fr_bira_chk #(
   initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
 
-  // table entries
+  // Bitmaps have no reset and are cleared by the first step start.
+  reg cleared;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cleared <= 1'b0;
+    else if (mb_step_start) cleared <= 1'b1;
+  end
+
+  // The summary of the registered record matches its bitmap. A summary
+  // counts at most three columns.
+  function automatic [1:0] saturated(input int count);
+    saturated = (count > 3) ? 2'd3 : count[1:0];
+  endfunction
+
+  function automatic int lowest(input logic [COLS-1:0] bits);
+    lowest = -1;
+    for (int c = COLS - 1; c >= 0; c--) if (bits[c]) lowest = c;
+  endfunction
+
+  function automatic int highest(input logic [COLS-1:0] bits);
+    highest = -1;
+    for (int c = 0; c < COLS; c++) if (bits[c]) highest = c;
+  endfunction
+
+  a_record_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rec_valid |-> rec_cnt == saturated(
+      $countones(rec_bits)
+  ));
+
+  a_record_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rec_valid && rec_cnt != 2'd0 |->
+      32'(rec_lo) == lowest(
+      rec_bits
+  ) && 32'(rec_hi) == highest(
+      rec_bits
+  ));
+
+  // Table entries. Up to two columns the summary is the bitmap less the new
+  // skips. A count of three may have lost one column to each new skip, but
+  // never all of them. A free entry holds only skipped columns.
   genvar i;
   genvar j;
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
-      a_entry_not_empty :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          entry_valid[i] && !hold |-> (entry_bits[i*COLS+:COLS] != '0));
+      wire [COLS-1:0] live = entry_bits[i*COLS+:COLS] & ~skip;
+      wire [1:0] cnt = entry_cnt[2*i+:2];
 
-      // the saturated count may stay at 3 when a new skip leaves two columns
+      a_free_entry_empty :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          cleared && cnt == 2'd0 |-> live == '0);
+
       a_entry_count :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          entry_valid[i] && !hold |->
-          ($countones(
-          entry_bits[i*COLS+:COLS]
-      ) >= 3 ? entry_cnt[2*i+:2] == 2'd3 : 32'(entry_cnt[2*i+:2]) == $countones(
-          entry_bits[i*COLS+:COLS]
-      ) || (entry_cnt[2*i+:2] == 2'd3 && new_skips != 2'd0)));
+          cnt != 2'd0 |->
+          (cnt == 2'd3 ? ($countones(
+          live
+      ) >= 1 && $countones(
+          live
+      ) + 32'(new_skips) >= 3) : 32'($countones(
+          live
+      )) == 32'(cnt)));
 
-      // an entry leaves the table only when a new spare covers all of it
-      a_leaves_by_row :
+      a_entry_ends :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          entry_valid[i] && row_clear[i] |->
-          (new_row_valid[0] && new_row[0+:ROW_W] == entry_row[i*ROW_W+:ROW_W]) ||
-          (new_row_valid[1] && new_row[ROW_W+:ROW_W] == entry_row[i*ROW_W+:ROW_W]));
-
-      a_leaves_by_column :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          entry_valid[i] && !hold && !live[i] && !row_clear[i] |->
-          (entry_bits[i*COLS+:COLS] & ~skip) == '0);
+          cnt == 2'd1 || cnt == 2'd2 |->
+          32'(entry_lo[i*COL_W+:COL_W]) == lowest(
+          live
+      ) && (cnt == 2'd1 || 32'(entry_hi[i*COL_W+:COL_W]) == highest(
+          live
+      )));
 
       for (j = i + 1; j < ENTRIES; j = j + 1) begin : g_other
         a_rows_distinct :
         assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-            !(live[i] && live[j] && entry_row[i*ROW_W+:ROW_W] == entry_row[j*ROW_W+:ROW_W]));
+            !(entry_cnt[2*i+:2] != 2'd0 && entry_cnt[2*j+:2] != 2'd0 &&
+              entry_row[i*ROW_W+:ROW_W] == entry_row[j*ROW_W+:ROW_W]));
+      end
+    end
+  endgenerate
+
+  // no new spare row holds a row that is still in the table
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_spared
+      for (j = 0; j < 2; j = j + 1) begin : g_spare
+        a_spared_row_gone :
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+            !(entry_cnt[2*i+:2] != 2'd0 && new_row_valid[j] &&
+              entry_row[i*ROW_W+:ROW_W] == new_row[j*ROW_W+:ROW_W]));
       end
     end
   endgenerate
@@ -99,22 +156,43 @@ module fr_bira_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (new_row_valid & old_row_valid) == 2'b00);
 
+  // a spare row marked bad stays bad for the rest of the step
+  a_bad_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
+      mb_step_start
+  ) |-> (spare_bad & $past(
+      spare_bad
+  )) == $past(
+      spare_bad
+  ));
+
   // every record is taken in its cycle, and one that leaves no trace is covered
   a_record_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gf_valid |-> accept);
 
   a_record_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      rec_valid && !unrepairable |-> rec_merged || rec_row_spared || !rec_any || rec_no_room);
+      rec_valid && !unrepairable |-> rec_merged || rec_row_spared || rec_empty || rec_no_room);
 
   a_record_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rec_no_room && !rec_covered |=> unrepairable);
 
-  // at most eight columns remain for the final allocation
-  a_list_room :
+  // the final allocation starts on at most four entries of at most two columns
+  int   used_entries;
+  logic wide_entry;
+  always_comb begin
+    used_entries = 0;
+    wide_entry   = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_cnt[2*e+:2] != 2'd0) used_entries++;
+      if (entry_cnt[2*e+:2] == 2'd3) wide_entry = 1'b1;
+    end
+  end
+
+  a_alloc_table :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ext_found |-> list_count < 4'd8);
+      alloc_start |-> used_entries <= 4 && !wide_entry);
 
   // one result per step, only after its end
   reg started;
@@ -154,11 +232,18 @@ module fr_bira_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       br_done && br_status == UNREPAIRABLE |-> br_repair == old_repair);
 
+  // a bad spare row stays bad in every new repair
+  a_bad_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      br_done && br_status == REPAIRED |->
+      (br_repair[REP_W-1-:2] & old_repair[REP_W-1-:2]) == old_repair[REP_W-1-:2]);
+
 endmodule
 
 bind fr_bira fr_bira_chk #(
     .ENTRIES(ENTRIES),
     .COLS   (COLS),
+    .COL_W  (COL_W),
     .ROW_W  (ROW_W),
     .REP_W  (FR_REP_W)
 ) u_chk (
@@ -173,26 +258,28 @@ bind fr_bira fr_bira_chk #(
     .br_repair     (br_repair),
     .old_repair    (old_repair),
     .br_changed    (br_changed),
-    .hold          (u_tab.hold),
-    .entry_valid   (u_tab.entry_valid),
+    .rec_valid     (u_rec.rec_valid),
+    .rec_bits      (u_rec.rec_bits),
+    .rec_lo        (u_rec.rec_lo),
+    .rec_hi        (u_rec.rec_hi),
+    .rec_cnt       (u_rec.rec_cnt),
+    .entry_cnt     (u_tab.entry_cnt),
     .entry_row     (u_tab.entry_row),
     .entry_bits    (u_tab.entry_bits),
-    .entry_cnt     (u_tab.entry_cnt),
-    .live          (u_tab.live),
-    .row_clear     (u_tab.row_clear),
-    .skip          (u_tab.skip),
+    .entry_lo      (u_tab.entry_lo),
+    .entry_hi      (u_tab.entry_hi),
+    .skip          (u_tab.skip_decode),
     .new_row       (u_tab.new_row),
     .old_skips     (u_tab.old_skips),
     .new_skips     (u_tab.new_skips),
     .old_row_valid (u_tab.old_row_valid),
     .new_row_valid (u_tab.new_row_valid),
+    .spare_bad     (u_tab.spare_bad),
     .unrepairable  (u_tab.unrepairable),
-    .rec_valid     (u_tab.rec_valid),
     .rec_merged    (u_tab.merge_sel != '0),
     .rec_row_spared(u_tab.row_spared),
-    .rec_any       (u_tab.rec_any),
+    .rec_empty     (u_tab.part_cnt == 2'd0),
     .rec_no_room   (u_tab.no_room),
     .rec_covered   (u_tab.covered),
-    .list_count    (u_alloc.list_count),
-    .ext_found     (u_tab.ext_found)
+    .alloc_start   (alloc_start)
 );

@@ -1,10 +1,11 @@
-// Built-in repair analysis for the memory under test of one group. Fail
-// records go straight into fr_bira_tab, one per cycle, where the must-repair
-// rules act one record late. At step end the decision rounds run out, the
-// table lists its columns for fr_bira_alloc, which tries the six spare
-// orders, and the new repair is built from the old one and both allocations.
-// The engine works in logical columns and maps new skips to physical ones only
-// at the end, which is the same search because the mapping is increasing.
+// Built-in repair analysis for the memory under test of one group. A fail
+// record is registered with a summary of its columns, and in the next cycle
+// it merges into the failing-row table of fr_bira_tab while the round for it
+// decides on the table. At step end the rounds run out, fr_bira_alloc tries
+// the six spare orders on what is left, and the new repair is built from the
+// old one. The engine works in logical columns and maps new skips to physical
+// ones only at the end, which is the same search because the mapping is
+// increasing.
 module fr_bira (
     clk,
     rst_n,
@@ -89,10 +90,14 @@ module fr_bira (
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ACTIVE = 3'd1;
   localparam [2:0] ST_DRAIN = 3'd2;
-  localparam [2:0] ST_EXTRACT = 3'd3;
-  localparam [2:0] ST_ALLOC = 3'd4;
-  localparam [2:0] ST_BUILD = 3'd5;
-  localparam [2:0] ST_RESULT = 3'd6;
+  localparam [2:0] ST_ALLOC = 3'd3;
+  localparam [2:0] ST_BUILD = 3'd4;
+
+  // result kinds, set with the result
+  localparam [1:0] KIND_UNTESTED = 2'd0;
+  localparam [1:0] KIND_CLEAN = 2'd1;
+  localparam [1:0] KIND_NEW = 2'd2;
+  localparam [1:0] KIND_LOST = 2'd3;
 
   reg [2:0] state;
   reg idle;
@@ -124,34 +129,65 @@ module fr_bira (
 
   // record window
   wire accept;
-  wire rec_valid;
+  wire rec_in;
   assign accept = mb_step_start ? ~STEP_IDLE[mb_step] : (state == ST_ACTIVE) & ~idle;
-  assign rec_valid = gf_valid & accept;
+  assign rec_in = gf_valid & accept;
 
   // A start that finds the engine busy aborts the old analysis.
   wire clear;
-  assign clear = (state == ST_RESULT) | (mb_step_start & (state != ST_IDLE));
+  assign clear = mb_step_start;
+
+  // input stage
+  wire [COLS-1:0] skip_mask;
+  wire rec_valid;
+  wire [ROW_W-1:0] rec_row;
+  wire [COLS-1:0] rec_bits;
+  wire [1:0] rec_hit;
+  wire [COL_W-1:0] rec_lo;
+  wire [COL_W-1:0] rec_hi;
+  wire [1:0] rec_cnt;
+
+  fr_bira_rec #(
+      .COLS (COLS),
+      .COL_W(COL_W),
+      .ROW_W(ROW_W)
+  ) u_rec (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rec_in),
+      .in_row   (gf_row[ROW_W-1:0]),
+      .in_bits  (gf_bits[COLS-1:0]),
+      .in_hit   (gf_hit),
+      .skip_mask(skip_mask),
+      .rec_valid(rec_valid),
+      .rec_row  (rec_row),
+      .rec_bits (rec_bits),
+      .rec_hit  (rec_hit),
+      .rec_lo   (rec_lo),
+      .rec_hi   (rec_hi),
+      .rec_cnt  (rec_cnt)
+  );
 
   // online analysis
-  wire round;
-  wire extract;
   wire decided;
   wire unrepairable;
   wire [1:0] spare_good;
   wire [1:0] spare_bad;
+  wire [1:0] free_rows;
   wire [1:0] free_cols;
   wire [1:0] new_row_valid;
   wire [2*ROW_W-1:0] new_row;
   wire [1:0] new_skips;
   wire [2*COL_W-1:0] new_skip_list;
-  wire [ENTRIES-1:0] entry_valid;
+  wire [2*ENTRIES-1:0] entry_cnt;
   wire [ENTRIES*ENTRIES-1:0] entry_older;
   wire [ENTRIES*ROW_W-1:0] entry_row;
-  wire ext_found;
-  wire [COL_W-1:0] ext_col;
-  wire [ENTRIES-1:0] ext_member;
-  assign round   = rec_valid | (state == ST_DRAIN);
-  assign extract = state == ST_EXTRACT;
+  wire [ENTRIES*COL_W-1:0] entry_lo;
+  wire [ENTRIES*COL_W-1:0] entry_hi;
+  wire probe_on;
+  wire [COL_W-1:0] probe;
+  wire [ENTRIES-1:0] probe_lo;
+  wire [ENTRIES-1:0] probe_hi;
 
   fr_bira_tab #(
       .COLS    (COLS),
@@ -162,33 +198,40 @@ module fr_bira (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
-      .hold         (state > ST_DRAIN),
+      .start_bad    ({cur_repair[FR_REP_R1_BAD], cur_repair[FR_REP_R0_BAD]}),
       .old_row_valid(old_row_valid),
       .old_skips    ({1'b0, old_c0_valid} + {1'b0, old_c1_valid}),
       .rec_valid    (rec_valid),
-      .rec_row      (gf_row[ROW_W-1:0]),
-      .rec_bits     (gf_bits[COLS-1:0]),
-      .rec_hit      (gf_hit),
-      .round        (round),
-      .extract      (extract),
+      .rec_row      (rec_row),
+      .rec_bits     (rec_bits),
+      .rec_hit      (rec_hit),
+      .rec_lo       (rec_lo),
+      .rec_hi       (rec_hi),
+      .rec_cnt      (rec_cnt),
+      .drain        (state == ST_DRAIN),
+      .skip_mask    (skip_mask),
       .decided      (decided),
       .unrepairable (unrepairable),
       .spare_good   (spare_good),
       .spare_bad    (spare_bad),
+      .free_rows    (free_rows),
       .free_cols    (free_cols),
       .new_row_valid(new_row_valid),
       .new_row      (new_row),
       .new_skips    (new_skips),
       .new_skip_list(new_skip_list),
-      .entry_valid  (entry_valid),
+      .entry_cnt    (entry_cnt),
       .entry_older  (entry_older),
       .entry_row    (entry_row),
-      .ext_found    (ext_found),
-      .ext_col      (ext_col),
-      .ext_member   (ext_member)
+      .entry_lo     (entry_lo),
+      .entry_hi     (entry_hi),
+      .probe_on     (probe_on),
+      .probe        (probe),
+      .probe_lo     (probe_lo),
+      .probe_hi     (probe_hi)
   );
 
-  // final allocation
+  // final allocation, once a round without a record decides nothing
   wire alloc_start;
   wire alloc_done;
   wire alloc_success;
@@ -196,7 +239,7 @@ module fr_bira (
   wire [ENTRIES-1:0] row_pick_second;
   wire [1:0] col_picks;
   wire [2*COL_W-1:0] col_pick_list;
-  assign alloc_start = (state == ST_EXTRACT) & ~ext_found;
+  assign alloc_start = (state == ST_DRAIN) & ~rec_valid & ~decided & ~unrepairable;
 
   fr_bira_alloc #(
       .ENTRIES (ENTRIES),
@@ -205,15 +248,18 @@ module fr_bira (
   ) u_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (clear | (state == ST_DRAIN)),
-      .ext_found      (ext_found),
-      .ext_col        (ext_col),
-      .ext_member     (ext_member),
+      .clear          (clear),
       .start          (alloc_start),
-      .entry_valid    (entry_valid),
+      .entry_cnt      (entry_cnt),
       .entry_older    (entry_older),
-      .free_rows      ({1'b0, spare_good[0]} + {1'b0, spare_good[1]}),
+      .entry_lo       (entry_lo),
+      .entry_hi       (entry_hi),
+      .free_rows      (free_rows),
       .free_cols      (free_cols),
+      .probe_on       (probe_on),
+      .probe          (probe),
+      .probe_lo       (probe_lo),
+      .probe_hi       (probe_hi),
       .done           (alloc_done),
       .success        (alloc_success),
       .row_pick_first (row_pick_first),
@@ -241,66 +287,63 @@ module fr_bira (
     end
   endfunction
 
-  // new skips in physical columns, through the old column shift
-  function [FR_PCOL_W-1:0] physical;
-    input [COL_W-1:0] logical;
-    input c0_valid;
-    input [FR_PCOL_W-1:0] c0;
-    input c1_valid;
-    input [FR_PCOL_W-1:0] c1;
-    reg [FR_PCOL_W-1:0] shifted;
-    begin
-      shifted = col_wide(logical);
-      if (c0_valid && shifted >= c0) shifted = shifted + 1'b1;
-      if (c1_valid && shifted >= c1) shifted = shifted + 1'b1;
-      physical = shifted;
-    end
-  endfunction
-
-  reg [FR_PCOL_W-1:0] skip_list[0:3];
-  reg [3:0] skip_list_valid;
-  reg [FR_PCOL_W-1:0] skip_a;
-  reg [FR_PCOL_W-1:0] skip_b;
-  reg [1:0] skip_count;
-
-  always @(*) begin : c_skip_list
-    integer i;
-    skip_list[0] = old_c0;
-    skip_list[1] = old_c1;
-    skip_list[2] = physical(
-      (new_skips != 2'd0) ? new_skip_list[0+:COL_W] : col_pick_list[0+:COL_W],
-      old_c0_valid,
-      old_c0,
-      old_c1_valid,
-      old_c1
-    );
-    skip_list[3] = physical(
+  // New skips in logical columns, online ones first. With no old skip a
+  // logical column is its physical one; with one old skip there is room for
+  // one new skip, which moves up past it. One comparison both maps and sorts.
+  wire [1:0] old_skips;
+  wire [1:0] added;
+  wire [FR_PCOL_W-1:0] old_one;
+  wire [FR_PCOL_W-1:0] first_new;
+  wire [FR_PCOL_W-1:0] second_new;
+  wire [FR_PCOL_W-1:0] other;
+  wire first_above;
+  wire [FR_PCOL_W-1:0] first_moved;
+  assign old_skips = {1'b0, old_c0_valid} + {1'b0, old_c1_valid};
+  assign added = new_skips + col_picks;
+  assign old_one = old_c0_valid ? old_c0 : old_c1;
+  assign first_new = col_wide(
+      (new_skips != 2'd0) ? new_skip_list[0+:COL_W] : col_pick_list[0+:COL_W]
+  );
+  assign second_new = col_wide(
       (new_skips == 2'd2) ? new_skip_list[COL_W+:COL_W] :
-        (new_skips == 2'd1) ? col_pick_list[0+:COL_W] : col_pick_list[COL_W+:COL_W],
-      old_c0_valid,
-      old_c0,
-      old_c1_valid,
-      old_c1
-    );
-    skip_list_valid = {
-      ({1'b0, new_skips} + {1'b0, col_picks}) >= 3'd2,
-      (new_skips != 2'd0) | (col_picks != 2'd0),
-      old_c1_valid,
-      old_c0_valid
-    };
-    skip_a = {FR_PCOL_W{1'b0}};
-    skip_b = {FR_PCOL_W{1'b0}};
-    skip_count = 2'd0;
-    for (i = 0; i < 4; i = i + 1) begin
-      if (skip_list_valid[i]) begin
-        if (skip_count == 2'd0) skip_a = skip_list[i];
-        else skip_b = skip_list[i];
-        skip_count = skip_count + 2'd1;
+                               (new_skips == 2'd1) ? col_pick_list[0+:COL_W] :
+                                                     col_pick_list[COL_W+:COL_W]
+  );
+  assign other = (old_skips != 2'd0) ? old_one : second_new;
+  assign first_above = first_new >= other;
+  assign first_moved = first_new + {{(FR_PCOL_W - 1) {1'b0}}, first_above};
+
+  reg [1:0] skip_valid;
+  reg [FR_PCOL_W-1:0] skip_low;
+  reg [FR_PCOL_W-1:0] skip_high;
+
+  always @(*) begin
+    skip_valid = 2'b00;
+    skip_low   = {FR_PCOL_W{1'b0}};
+    skip_high  = {FR_PCOL_W{1'b0}};
+    if (old_skips == 2'd2) begin
+      skip_valid = 2'b11;
+      skip_low   = old_c0;
+      skip_high  = old_c1;
+    end else if (old_skips == 2'd1) begin
+      skip_valid[0] = 1'b1;
+      skip_low = old_one;
+      if (added != 2'd0) begin
+        skip_valid[1] = 1'b1;
+        skip_low = first_above ? old_one : first_moved;
+        skip_high = first_above ? first_moved : old_one;
       end
+    end else if (added == 2'd1) begin
+      skip_valid[0] = 1'b1;
+      skip_low = first_new;
+    end else if (added == 2'd2) begin
+      skip_valid = 2'b11;
+      skip_low   = first_above ? second_new : first_new;
+      skip_high  = first_above ? first_new : second_new;
     end
   end
 
-  // final rows, each taking the lowest free good spare row left
+  // rows of the final allocation, each taking the lowest free good spare row left
   reg [ROW_W-1:0] pick_row_first;
   reg [ROW_W-1:0] pick_row_second;
 
@@ -335,58 +378,49 @@ module fr_bira (
     end
   end
 
-  // new repair, registered in two halves
-  reg build_unrepairable;
-  reg build_two_skips;
-  reg build_one_skip;
-  reg [FR_PCOL_W-1:0] build_skip_a;
-  reg [FR_PCOL_W-1:0] build_skip_b;
-  reg [1:0] build_row_valid;
-  reg [2*FR_ROW_W-1:0] build_row;
-  reg [1:0] build_bad;
-
+  // new repair
   reg [FR_REP_W-1:0] new_repair;
   reg keep_row0;
   reg keep_row1;
 
   always @(*) begin
-    new_repair = {FR_REP_W{1'b0}};
-    new_repair[FR_REP_C0_VALID] = build_one_skip | build_two_skips;
-    new_repair[FR_REP_C1_VALID] = build_two_skips;
-    if (build_two_skips && build_skip_b < build_skip_a) begin
-      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = build_skip_b;
-      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = build_skip_a;
-    end else begin
-      new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = build_skip_a;
-      new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = build_skip_b;
-    end
+    new_repair = old_repair;
+    new_repair[FR_REP_C0_VALID] = skip_valid[0];
+    new_repair[FR_REP_C0_LSB+:FR_PCOL_W] = skip_low;
+    new_repair[FR_REP_C1_VALID] = skip_valid[1];
+    new_repair[FR_REP_C1_LSB+:FR_PCOL_W] = skip_high;
 
-    // a bad spare loses its entry when its row moved to the other spare
-    keep_row0 = old_row_valid[0] &
-        ~(build_bad[0] & build_row_valid[1] & (build_row[FR_ROW_W+:FR_ROW_W] == old_row0));
-    keep_row1 = old_row_valid[1] &
-        ~(build_bad[1] & build_row_valid[0] & (build_row[0+:FR_ROW_W] == old_row1));
-    if (build_row_valid[0]) begin
-      new_repair[FR_REP_R0_VALID] = 1'b1;
-      new_repair[FR_REP_R0_LSB+:FR_ROW_W] = build_row[0+:FR_ROW_W];
-    end else if (keep_row0) begin
-      new_repair[FR_REP_R0_VALID] = 1'b1;
-      new_repair[FR_REP_R0_LSB+:FR_ROW_W] = old_row0;
-    end
-    if (build_row_valid[1]) begin
-      new_repair[FR_REP_R1_VALID] = 1'b1;
-      new_repair[FR_REP_R1_LSB+:FR_ROW_W] = build_row[FR_ROW_W+:FR_ROW_W];
-    end else if (keep_row1) begin
-      new_repair[FR_REP_R1_VALID] = 1'b1;
-      new_repair[FR_REP_R1_LSB+:FR_ROW_W] = old_row1;
+    // Without row repair the row entries and bad bits stay as they were. A
+    // bad spare loses its entry when its row moved to the other spare.
+    if (FR_HAS_ROW_REPAIR != 0) begin
+      keep_row0 = old_row_valid[0] & ~(spare_bad[0] & final_row_valid[1] &
+                                       (row_wide(final_row[ROW_W+:ROW_W]) == old_row0));
+      keep_row1 = old_row_valid[1] & ~(spare_bad[1] & final_row_valid[0] &
+                                       (row_wide(final_row[0+:ROW_W]) == old_row1));
+      new_repair[FR_REP_R0_VALID] = final_row_valid[0] | keep_row0;
+      new_repair[FR_REP_R0_LSB+:FR_ROW_W] = final_row_valid[0] ? row_wide(final_row[0+:ROW_W]) :
+          keep_row0 ? old_row0 : {FR_ROW_W{1'b0}};
+      new_repair[FR_REP_R1_VALID] = final_row_valid[1] | keep_row1;
+      new_repair[FR_REP_R1_LSB+:FR_ROW_W] = final_row_valid[1] ? row_wide(final_row[ROW_W+:ROW_W]) :
+          keep_row1 ? old_row1 : {FR_ROW_W{1'b0}};
+      new_repair[FR_REP_R0_BAD] = spare_bad[0];
+      new_repair[FR_REP_R1_BAD] = spare_bad[1];
+    end else begin
+      keep_row0 = 1'b0;
+      keep_row1 = 1'b0;
     end
   end
 
   // sequencing
+  reg [1:0] kind;
   reg done_q;
   reg [1:0] status_q;
-  reg [FR_REP_W-1:0] repair_q;
   reg changed_q;
+
+  wire lost;
+  wire differs;
+  assign lost = unrepairable | ~alloc_success;
+  assign differs = new_repair != old_repair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,77 +428,60 @@ module fr_bira (
       idle <= 1'b1;
       any_record <= 1'b0;
       old_repair <= {FR_REP_W{1'b0}};
-      build_unrepairable <= 1'b0;
-      build_two_skips <= 1'b0;
-      build_one_skip <= 1'b0;
-      build_skip_a <= {FR_PCOL_W{1'b0}};
-      build_skip_b <= {FR_PCOL_W{1'b0}};
-      build_row_valid <= 2'b00;
-      build_row <= {2 * FR_ROW_W{1'b0}};
-      build_bad <= 2'b00;
+      kind <= KIND_UNTESTED;
       done_q <= 1'b0;
       status_q <= FR_BR_UNTESTED;
-      repair_q <= {FR_REP_W{1'b0}};
       changed_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
-      if (rec_valid) any_record <= 1'b1;
+      if (rec_in) any_record <= 1'b1;
 
       if (mb_step_start) begin
         state <= ST_ACTIVE;
         idle <= STEP_IDLE[mb_step];
         old_repair <= cur_repair;
-        any_record <= rec_valid;
+        any_record <= rec_in;
       end else begin
         case (state)
           ST_ACTIVE: if (mb_step_end) state <= ST_DRAIN;
           ST_DRAIN: begin
             if (unrepairable) state <= ST_BUILD;
-            else if (!decided) state <= ST_EXTRACT;
+            else if (alloc_start) state <= ST_ALLOC;
           end
-          ST_EXTRACT: if (!ext_found) state <= ST_ALLOC;
-          ST_ALLOC: if (alloc_done) state <= ST_BUILD;
+          ST_ALLOC:  if (alloc_done) state <= ST_BUILD;
           ST_BUILD: begin
-            state <= ST_RESULT;
-            build_unrepairable <= unrepairable | ~alloc_success;
-            build_two_skips <= skip_count == 2'd2;
-            build_one_skip <= skip_count == 2'd1;
-            build_skip_a <= skip_a;
-            build_skip_b <= skip_b;
-            build_row_valid <= final_row_valid & {2{FR_HAS_ROW_REPAIR != 0}};
-            build_row <= {row_wide(final_row[ROW_W+:ROW_W]), row_wide(final_row[0+:ROW_W])};
-            build_bad <= spare_bad;
-          end
-          ST_RESULT: begin
             state  <= ST_IDLE;
             done_q <= 1'b1;
             if (idle) begin
-              status_q  <= FR_BR_UNTESTED;
-              repair_q  <= old_repair;
-              changed_q <= 1'b0;
+              kind <= KIND_UNTESTED;
+              status_q <= FR_BR_UNTESTED;
             end else if (!any_record) begin
-              status_q  <= FR_BR_CLEAN;
-              repair_q  <= old_repair;
-              changed_q <= 1'b0;
-            end else if (build_unrepairable) begin
-              status_q  <= FR_BR_UNREPAIRABLE;
-              repair_q  <= old_repair;
-              changed_q <= 1'b0;
+              kind <= KIND_CLEAN;
+              status_q <= FR_BR_CLEAN;
+            end else if (lost) begin
+              kind <= KIND_LOST;
+              status_q <= FR_BR_UNREPAIRABLE;
             end else begin
-              status_q  <= (new_repair != old_repair) ? FR_BR_REPAIRED : FR_BR_CLEAN;
-              repair_q  <= new_repair;
-              changed_q <= new_repair != old_repair;
+              kind <= KIND_NEW;
+              status_q <= differs ? FR_BR_REPAIRED : FR_BR_CLEAN;
             end
+            changed_q <= ~idle & any_record & ~lost & differs;
           end
-          default: state <= ST_IDLE;
+          default:   state <= ST_IDLE;
         endcase
       end
     end
   end
 
+  // The table and the allocation hold still until the next step start, so
+  // the new repair needs no register of its own.
   assign br_done = done_q;
   assign br_status = status_q;
-  assign br_repair = repair_q;
+  assign br_repair = (kind == KIND_NEW) ? new_repair : old_repair;
   assign br_changed = changed_q;
+
+  // a second row of the final allocation always finds spare row 1 good
+  wire unused_spare_good;
+  assign unused_spare_good = spare_good[1];
 
 endmodule

@@ -1,39 +1,45 @@
-// Online analysis of one BIRA engine: the failing-row table, the spares given
-// so far and the decision rounds. A record merges into the table in the cycle
-// it arrives, while the round for it decides on the table as the previous
-// record left it. The decision is registered and applied in the next cycle,
-// and until then it is masked into every read of the table, so row match and
-// merge are the only single-cycle loop. At step end the same column search
-// lists the columns left in the table, lowest first, for the final
-// allocation.
+// Failing-row table of one BIRA engine and its decision rounds. Each entry
+// keeps a row, a column bitmap and a summary of the bitmap: its column count
+// (saturated at 3) and its lowest and highest column. The round for a record
+// decides on the registered table while the record merges, and the decision
+// is applied at the same clock edge. Votes and the column search read the
+// bitmaps, while counts, merges and the removal of a column work on the
+// summaries, so no logic runs across the bitmap of each entry.
 module fr_bira_tab (
     clk,
     rst_n,
     clear,
-    hold,
+    start_bad,
     old_row_valid,
     old_skips,
     rec_valid,
     rec_row,
     rec_bits,
     rec_hit,
-    round,
-    extract,
+    rec_lo,
+    rec_hi,
+    rec_cnt,
+    drain,
+    skip_mask,
     decided,
     unrepairable,
     spare_good,
     spare_bad,
+    free_rows,
     free_cols,
     new_row_valid,
     new_row,
     new_skips,
     new_skip_list,
-    entry_valid,
+    entry_cnt,
     entry_older,
     entry_row,
-    ext_found,
-    ext_col,
-    ext_member
+    entry_lo,
+    entry_hi,
+    probe_on,
+    probe,
+    probe_lo,
+    probe_hi
 );
 
   parameter COLS = 144;
@@ -44,30 +50,35 @@ module fr_bira_tab (
   // the vote logic below is written for exactly five entries
   localparam ENTRIES = 5;
   localparam TABLE_ROWS = 4;
-  localparam GROUP_W = 8;
-  localparam GROUPS = (COLS + GROUP_W - 1) / GROUP_W;
 
   input wire clk;
   input wire rst_n;
   input wire clear;
-  input wire hold;
+  input wire [1:0] start_bad;
   input wire [1:0] old_row_valid;
   input wire [1:0] old_skips;
 
-  // record, already inside the step's window
+  // record from the input stage
   input wire rec_valid;
   input wire [ROW_W-1:0] rec_row;
   input wire [COLS-1:0] rec_bits;
   input wire [1:0] rec_hit;
+  input wire [COL_W-1:0] rec_lo;
+  input wire [COL_W-1:0] rec_hi;
+  input wire [1:0] rec_cnt;
 
-  input wire round;
-  input wire extract;
+  // a round with no record
+  input wire drain;
+
+  // new skips for the input stage
+  output wire [COLS-1:0] skip_mask;
 
   // spares and status
   output wire decided;
   output reg unrepairable;
   output wire [1:0] spare_good;
   output wire [1:0] spare_bad;
+  output wire [1:0] free_rows;
   output wire [1:0] free_cols;
   output reg [1:0] new_row_valid;
   output reg [2*ROW_W-1:0] new_row;
@@ -75,57 +86,102 @@ module fr_bira_tab (
   output reg [2*COL_W-1:0] new_skip_list;
 
   // table for the final allocation
-  output reg [ENTRIES-1:0] entry_valid;
+  output reg [2*ENTRIES-1:0] entry_cnt;
   output reg [ENTRIES*ENTRIES-1:0] entry_older;
   output reg [ENTRIES*ROW_W-1:0] entry_row;
-  output wire ext_found;
-  output wire [COL_W-1:0] ext_col;
-  output wire [ENTRIES-1:0] ext_member;
+  output reg [ENTRIES*COL_W-1:0] entry_lo;
+  output reg [ENTRIES*COL_W-1:0] entry_hi;
 
-  genvar g;
+  // column probe of the final allocation
+  input wire probe_on;
+  input wire [COL_W-1:0] probe;
+  output reg [ENTRIES-1:0] probe_lo;
+  output reg [ENTRIES-1:0] probe_hi;
 
-  // Table state. An entry's bits never hold a column older than the pending
-  // skip, and cnt is the entry's column count saturated at 3. The bits of an
-  // invalid entry are masked wherever they are read, so they need no reset.
+  localparam [1:0] CNT_ONE = 2'd1;
+  localparam [1:0] CNT_TWO = 2'd2;
+  localparam [1:0] CNT_MANY = 2'd3;
+
+  // Table state. A count of 0 is a free entry. Up to a count of 2 the lowest
+  // and highest columns are exact. A count of 3 stays when a new skip takes
+  // one of the columns, so it can stand for fewer, but each new skip also
+  // lowers the limit. Such an entry always takes a spare row in the next round
+  // (or the memory is lost), so its summary is never read. A bitmap may keep
+  // columns that a new spare column covers, which every read masks, and a free
+  // entry holds only such columns. The age pairs give table order, a bit being
+  // set when the lower-numbered entry is older.
   reg [ENTRIES*COLS-1:0] entry_bits;
-  reg [2*ENTRIES-1:0] entry_cnt;
-  reg [ENTRIES-1:0] row_clear;
-  reg [COLS-1:0] skip;
+  reg [ENTRIES*(ENTRIES-1)/2-1:0] age;
   reg [1:0] bad;
+  reg skip_fresh;
   assign spare_bad = bad;
 
-  // spare state
-  wire [1:0] free_rows;
+  reg [ENTRIES-1:0] valid;
+  always @(*) begin : c_valid
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) valid[e] = entry_cnt[2*e+:2] != 2'd0;
+  end
+
+  always @(*) begin : c_older
+    integer i;
+    integer j;
+    integer p;
+    p = 0;
+    entry_older = {ENTRIES * ENTRIES{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      for (j = i + 1; j < ENTRIES; j = j + 1) begin
+        entry_older[i*ENTRIES+j] = age[p];
+        entry_older[j*ENTRIES+i] = ~age[p];
+        p = p + 1;
+      end
+    end
+  end
+
+  // spares
   assign spare_good = (HAS_ROWS != 0) ? (~old_row_valid & ~bad & ~new_row_valid) : 2'b00;
   assign free_rows  = {1'b0, spare_good[0]} + {1'b0, spare_good[1]};
   assign free_cols  = 2'd2 - old_skips - new_skips;
 
-  // table with the pending decision applied
-  reg [ENTRIES-1:0] has_skip;
-  reg [ENTRIES-1:0] live;
-  reg [2*ENTRIES-1:0] live_cnt;
-  reg [ENTRIES*COLS-1:0] live_bits;
+  // New skips as a column mask, decoded by group of eight and bit in the
+  // group. A step start sees none.
+  localparam GROUPS = (COLS + 7) / 8;
+  wire [COL_W+2:0] skip_index0;
+  wire [COL_W+2:0] skip_index1;
+  reg [GROUPS-1:0] skip_group0;
+  reg [GROUPS-1:0] skip_group1;
+  reg [7:0] skip_bit0;
+  reg [7:0] skip_bit1;
+  reg [COLS-1:0] skip_decode;
+  assign skip_index0 = {3'b000, new_skip_list[0+:COL_W]};
+  assign skip_index1 = {3'b000, new_skip_list[COL_W+:COL_W]};
 
-  always @(*) begin : c_live
-    integer e;
-    reg [1:0] count;
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      has_skip[e] = |(entry_bits[e*COLS+:COLS] & skip);
-      count = entry_cnt[2*e+:2];
-      live[e] = entry_valid[e] & ~row_clear[e] & ~(has_skip[e] & (count == 2'd1));
-      if (!live[e]) live_cnt[2*e+:2] = 2'd0;
-      else if (has_skip[e] && count != 2'd3) live_cnt[2*e+:2] = count - 2'd1;
-      else live_cnt[2*e+:2] = count;
-      live_bits[e*COLS+:COLS] = entry_bits[e*COLS+:COLS] & ~skip &
-          {COLS{entry_valid[e] & ~row_clear[e]}};
+  always @(*) begin : c_skip_mask
+    integer g;
+    integer b;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      skip_group0[g] = (new_skips != 2'd0) && (skip_index0[COL_W+2:3] == g[COL_W-1:0]);
+      skip_group1[g] = (new_skips == 2'd2) && (skip_index1[COL_W+2:3] == g[COL_W-1:0]);
+    end
+    for (b = 0; b < 8; b = b + 1) begin
+      skip_bit0[b] = skip_index0[2:0] == b[2:0];
+      skip_bit1[b] = skip_index1[2:0] == b[2:0];
+    end
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      for (b = 0; b < 8; b = b + 1) begin
+        if (8 * g + b < COLS) begin
+          skip_decode[8*g+b] = (skip_group0[g] & skip_bit0[b]) | (skip_group1[g] & skip_bit1[b]);
+        end
+      end
     end
   end
+  assign skip_mask = skip_decode & {COLS{~clear}};
 
+  // entry count
   reg [2:0] live_count;
   always @(*) begin : c_live_count
     integer e;
     live_count = 3'd0;
-    for (e = 0; e < ENTRIES; e = e + 1) live_count = live_count + {2'b00, live[e]};
+    for (e = 0; e < ENTRIES; e = e + 1) live_count = live_count + {2'b00, valid[e]};
   end
 
   wire four_or_more;
@@ -133,7 +189,7 @@ module fr_bira_tab (
   assign four_or_more = live_count >= TABLE_ROWS[2:0];
   assign full = live_count > TABLE_ROWS[2:0];
 
-  // column votes, at least one, two and three entries out of five
+  // column votes: at least one, two and three entries
   reg [COLS-1:0] vote1;
   reg [COLS-1:0] vote2;
   reg [COLS-1:0] vote3;
@@ -147,17 +203,60 @@ module fr_bira_tab (
     reg two_abcd;
     reg last;
     for (c = 0; c < COLS; c = c + 1) begin
-      any_ab = live_bits[0*COLS+c] | live_bits[1*COLS+c];
-      both_ab = live_bits[0*COLS+c] & live_bits[1*COLS+c];
-      any_cd = live_bits[2*COLS+c] | live_bits[3*COLS+c];
-      both_cd = live_bits[2*COLS+c] & live_bits[3*COLS+c];
-      last = live_bits[4*COLS+c];
+      any_ab = entry_bits[0*COLS+c] | entry_bits[1*COLS+c];
+      both_ab = entry_bits[0*COLS+c] & entry_bits[1*COLS+c];
+      any_cd = entry_bits[2*COLS+c] | entry_bits[3*COLS+c];
+      both_cd = entry_bits[2*COLS+c] & entry_bits[3*COLS+c];
+      last = entry_bits[4*COLS+c];
       two_abcd = both_ab | both_cd | (any_ab & any_cd);
       vote1[c] = any_ab | any_cd | last;
       vote2[c] = two_abcd | (last & (any_ab | any_cd));
       vote3[c] = (both_ab & any_cd) | (both_cd & any_ab) | (last & two_abcd);
     end
   end
+
+  // Two searches, one for the column rule with two free spare rows (three
+  // votes) and one for the other cases, so that neither waits for the other.
+  // Without a free spare row every column counts.
+  wire pick_one;
+  wire pick_three;
+  wire any_vote3;
+  wire any_vote12;
+  wire [COL_W-1:0] low_col3;
+  wire [COL_W-1:0] low_col12;
+  wire [COL_W-1:0] low_col;
+  wire [7:0] unused_word3;
+  wire [7:0] unused_word12;
+  wire [GROUPS-1:0] unused_beyond3;
+  wire [GROUPS-1:0] unused_beyond12;
+  assign pick_one = free_rows == 2'd0;
+
+  fr_bira_low #(
+      .WIDTH   (COLS),
+      .INDEX_W (COL_W),
+      .FROM_TOP(0)
+  ) u_low3 (
+      .bits  (vote3 & ~skip_decode),
+      .any   (any_vote3),
+      .index (low_col3),
+      .word  (unused_word3),
+      .beyond(unused_beyond3)
+  );
+
+  fr_bira_low #(
+      .WIDTH   (COLS),
+      .INDEX_W (COL_W),
+      .FROM_TOP(0)
+  ) u_low12 (
+      .bits  ((pick_one ? vote1 : vote2) & ~skip_decode),
+      .any   (any_vote12),
+      .index (low_col12),
+      .word  (unused_word12),
+      .beyond(unused_beyond12)
+  );
+
+  assign pick_three = (free_rows == 2'd2) & any_vote3;
+  assign low_col = pick_three ? low_col3 : low_col12;
 
   // row rule
   reg [ENTRIES-1:0] over;
@@ -172,7 +271,7 @@ module fr_bira_tab (
     reg earlier;
     over_count = 2'd0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      over[e] = live[e] & (live_cnt[2*e+:2] > free_cols);
+      over[e] = entry_cnt[2*e+:2] > free_cols;
       if (over[e] && over_count != 2'd3) over_count = over_count + 2'd1;
     end
     for (e = 0; e < ENTRIES; e = e + 1) begin
@@ -196,114 +295,61 @@ module fr_bira_tab (
   assign row_short = over_count > free_rows;
 
   // column and overflow rules
-  wire any_vote1;
-  wire any_vote2;
-  wire any_vote3;
+  wire round;
   wire col_rule;
   wire overflow_rule;
-  assign any_vote1 = |vote1;
-  assign any_vote2 = |vote2;
-  assign any_vote3 = |vote3;
-  assign col_rule = (free_rows == 2'd0) ? any_vote1 : (free_rows == 2'd1) ? any_vote2 : any_vote3;
-  assign overflow_rule = four_or_more & (free_cols != 2'd0) & any_vote2;
-
-  // Columns ranked for the search. With two free spare rows an over-limit
-  // column needs three votes; without one the overflow rule wants two.
-  reg [COLS-1:0] ranked;
-  always @(*) begin
-    if (extract || free_rows == 2'd0) ranked = vote1;
-    else if (free_rows == 2'd1 || !any_vote3) ranked = vote2;
-    else ranked = vote3;
-  end
-
-  // Lowest ranked column, found in groups of eight so that the search and the
-  // encoder stay a few gates deep.
-  reg [GROUPS*GROUP_W-1:0] ranked_pad;
-  reg [GROUPS-1:0] group_any;
-  reg [GROUPS-1:0] group_below;
-  reg [GROUPS-1:0] group_first;
-  reg [GROUPS*GROUP_W-1:0] in_group_below;
-  reg [GROUPS*GROUP_W-1:0] lowest_pad;
-  reg [GROUP_W-1:0] first_bits;
-  reg [COL_W+2:0] lowest_wide;
-  wire [COLS-1:0] lowest;
-  wire [COL_W-1:0] lowest_col;
-
-  always @(*) begin : c_lowest
-    integer i;
-    integer k;
-    integer step;
-    ranked_pad = {GROUPS * GROUP_W{1'b0}};
-    ranked_pad[COLS-1:0] = ranked;
-    for (k = 0; k < GROUPS; k = k + 1) begin
-      group_any[k] = |ranked_pad[k*GROUP_W+:GROUP_W];
-      in_group_below[k*GROUP_W+:GROUP_W] = ranked_pad[k*GROUP_W+:GROUP_W] << 1;
-      for (step = 1; step < GROUP_W; step = step * 2) begin
-        in_group_below[k*GROUP_W+:GROUP_W] = in_group_below[k*GROUP_W+:GROUP_W] |
-            (in_group_below[k*GROUP_W+:GROUP_W] << step);
-      end
-    end
-    group_below = group_any << 1;
-    for (step = 1; step < GROUPS; step = step * 2)
-    group_below = group_below | (group_below << step);
-    group_first = group_any & ~group_below;
-    first_bits  = {GROUP_W{1'b0}};
-    lowest_wide = {(COL_W + 3) {1'b0}};
-    for (k = 0; k < GROUPS; k = k + 1) begin
-      lowest_pad[k*GROUP_W+:GROUP_W] = ranked_pad[k*GROUP_W+:GROUP_W] &
-          ~in_group_below[k*GROUP_W+:GROUP_W] & {GROUP_W{~group_below[k]}};
-      first_bits = first_bits | (lowest_pad[k*GROUP_W+:GROUP_W]);
-    end
-    // address: group number from the first group, bit number from its one-hot
-    for (i = 0; i < COL_W + 3; i = i + 1) begin
-      if (i < 3) begin
-        for (k = 0; k < GROUP_W; k = k + 1)
-        if (((k >> i) & 1) != 0) lowest_wide[i] = lowest_wide[i] | first_bits[k];
-      end else begin
-        for (k = 0; k < GROUPS; k = k + 1)
-        if (((k >> (i - 3)) & 1) != 0) lowest_wide[i] = lowest_wide[i] | group_first[k];
-      end
-    end
-  end
-
-  assign lowest = lowest_pad[COLS-1:0];
-  assign lowest_col = lowest_wide[COL_W-1:0];
+  assign round = (rec_valid | drain) & ~unrepairable;
+  assign col_rule = pick_one ? (|valid) : (free_rows == 2'd1) ? any_vote12 : any_vote3;
+  assign overflow_rule = four_or_more & (free_cols != 2'd0) & ~pick_one & any_vote12;
 
   // decision of this round
   wire take_rows;
   wire take_col;
   wire round_lost;
-  assign take_rows = round & ~unrepairable & any_over & ~row_short;
-  assign take_col = round & ~unrepairable & ~any_over &
-      ((col_rule & (free_cols != 2'd0)) | (~col_rule & overflow_rule));
-  assign round_lost = round & ~unrepairable &
+  assign take_rows = round & any_over & ~row_short;
+  assign take_col = round & ~any_over & (col_rule ? (free_cols != 2'd0) : overflow_rule);
+  assign round_lost = round &
       (any_over ? row_short : col_rule ? (free_cols == 2'd0) : (~overflow_rule & full));
   assign decided = any_over | col_rule | overflow_rule | full;
 
-  // record filter, row match and merge
-  wire [COLS-1:0] rec_cols;
-  wire rec_any;
+  // Record columns. The input stage masked the skips of its own cycle, so
+  // the skip given by the round just before is taken out of the summary here.
+  wire [COL_W-1:0] last_skip;
+  wire drop_lo;
+  wire drop_hi;
+  reg [1:0] part_cnt;
+  reg [COL_W-1:0] part_lo;
+  assign last_skip = (new_skips == 2'd2) ? new_skip_list[COL_W+:COL_W] : new_skip_list[0+:COL_W];
+  assign drop_lo = skip_fresh & (rec_cnt == CNT_ONE || rec_cnt == CNT_TWO) & (rec_lo == last_skip);
+  assign drop_hi = skip_fresh & (rec_cnt == CNT_TWO) & (rec_hi == last_skip);
+
+  always @(*) begin
+    part_cnt = rec_cnt;
+    part_lo  = rec_lo;
+    if (drop_lo) begin
+      part_cnt = rec_cnt - 2'd1;
+      part_lo  = rec_hi;
+    end else if (drop_hi) begin
+      part_cnt = rec_cnt - 2'd1;
+    end
+  end
+
+  // row match
   wire row_spared;
-  assign rec_cols = rec_bits & ~skip;
-  assign rec_any = |rec_cols;
+  reg [ENTRIES-1:0] match;
+  reg [ENTRIES-1:0] free_first;
   assign row_spared = (HAS_ROWS != 0) &
       ((new_row_valid[0] & (new_row[0+:ROW_W] == rec_row)) |
        (new_row_valid[1] & (new_row[ROW_W+:ROW_W] == rec_row)));
-
-  reg [ENTRIES-1:0] match;
-  reg [ENTRIES-1:0] free_first;
-  reg [COLS-1:0] match_bits;
 
   always @(*) begin : c_match
     integer e;
     reg seen;
     seen = 1'b0;
-    match_bits = {COLS{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      match[e] = live[e] & (entry_row[e*ROW_W+:ROW_W] == rec_row);
-      free_first[e] = ~live[e] & ~seen;
-      seen = seen | ~live[e];
-      match_bits = match_bits | ({COLS{match[e]}} & live_bits[e*COLS+:COLS]);
+      match[e] = valid[e] & (entry_row[e*ROW_W+:ROW_W] == rec_row);
+      free_first[e] = ~valid[e] & ~seen;
+      seen = seen | ~valid[e];
     end
   end
 
@@ -311,67 +357,141 @@ module fr_bira_tab (
   wire create;
   wire no_room;
   wire covered;
-  wire [ENTRIES-1:0] merge_sel;
   wire [ENTRIES-1:0] create_sel;
-  assign want = rec_valid & ~unrepairable & ~row_spared & rec_any;
+  wire [ENTRIES-1:0] merge_sel;
+  assign want = rec_valid & ~unrepairable & ~row_spared & (part_cnt != 2'd0);
   assign create = want & ~(|match) & ~full;
   assign no_room = want & ~(|match) & full;
   assign create_sel = free_first & {ENTRIES{create}};
   assign merge_sel = (match & {ENTRIES{want}}) | create_sel;
 
-  // A record that finds five rows is dropped when this round's column covers it.
-  assign covered = take_col & ~(|(rec_cols & ~lowest));
+  // A record that finds five rows is dropped when this round's column is its only column.
+  assign covered = take_col & (part_cnt == CNT_ONE) & (part_lo == low_col);
 
-  // merged entry count
-  wire [1:0] merged_cnt;
-  fr_bira_cnt #(
-      .WIDTH(COLS)
-  ) u_merged_cnt (
-      .bits (match_bits | rec_cols),
-      .count(merged_cnt)
-  );
+  // merged summary of the selected entry
+  reg [1:0] old_cnt;
+  reg [COL_W-1:0] old_lo;
+  reg [COL_W-1:0] old_hi;
 
-  // extraction of the remaining columns
-  assign ext_found  = extract & any_vote1;
-  assign ext_col    = lowest_col;
-  assign ext_member = has_skip;
+  always @(*) begin : c_old
+    integer e;
+    old_cnt = 2'd0;
+    old_lo  = {COL_W{1'b0}};
+    old_hi  = {COL_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      old_cnt = old_cnt | ({2{match[e]}} & entry_cnt[2*e+:2]);
+      old_lo  = old_lo | ({COL_W{match[e]}} & entry_lo[e*COL_W+:COL_W]);
+      old_hi  = old_hi | ({COL_W{match[e]}} & entry_hi[e*COL_W+:COL_W]);
+    end
+  end
+
+  wire old_one;
+  wire old_two;
+  wire part_one;
+  wire part_two;
+  wire [COL_W-1:0] old_top;
+  wire [COL_W-1:0] part_top;
+  wire [1:0] shared;
+  wire [2:0] union_cnt;
+  reg [1:0] merged_cnt;
+  reg [COL_W-1:0] merged_lo;
+  reg [COL_W-1:0] merged_hi;
+  assign old_one = old_cnt != 2'd0;
+  assign old_two = old_cnt == CNT_TWO;
+  assign part_one = part_cnt != 2'd0;
+  assign part_two = part_cnt == CNT_TWO;
+  assign old_top = old_two ? old_hi : old_lo;
+  assign part_top = part_two ? rec_hi : part_lo;
+
+  // Both sides are sorted, so a column of one side can equal at most one of the other.
+  assign shared = {1'b0, old_one & part_one & (old_lo == part_lo)} +
+      {1'b0, old_one & part_two & (old_lo == rec_hi)} +
+      {1'b0, old_two & part_one & (old_hi == part_lo)} +
+      {1'b0, old_two & part_two & (old_hi == rec_hi)};
+  assign union_cnt = {1'b0, old_cnt} + {1'b0, part_cnt} - {1'b0, shared};
+
+  always @(*) begin
+    if (old_cnt == CNT_MANY || part_cnt == CNT_MANY || union_cnt > 3'd2) merged_cnt = CNT_MANY;
+    else merged_cnt = union_cnt[1:0];
+    if (old_one && part_one) begin
+      merged_lo = (part_lo < old_lo) ? part_lo : old_lo;
+      merged_hi = (part_top > old_top) ? part_top : old_top;
+    end else if (old_one) begin
+      merged_lo = old_lo;
+      merged_hi = old_top;
+    end else begin
+      merged_lo = part_lo;
+      merged_hi = part_top;
+    end
+  end
+
+  // Each entry after the merge, then after the decision. The column probe is
+  // this round's column, or the final allocation's while it runs.
+  wire [COL_W-1:0] probe_col;
+  assign probe_col = probe_on ? probe : low_col;
+
+  reg [ENTRIES-1:0] removed;
+  reg [2*ENTRIES-1:0] next_cnt;
+  reg [ENTRIES*COL_W-1:0] next_lo;
+  reg [ENTRIES*COL_W-1:0] next_hi;
+  reg [ENTRIES-1:0] keep;
+  reg [ENTRIES-1:0] add;
+
+  always @(*) begin : c_apply
+    integer e;
+    reg [1:0] cnt;
+    reg [COL_W-1:0] lo;
+    reg [COL_W-1:0] hi;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      cnt = merge_sel[e] ? merged_cnt : entry_cnt[2*e+:2];
+      lo = merge_sel[e] ? merged_lo : entry_lo[e*COL_W+:COL_W];
+      hi = merge_sel[e] ? merged_hi : entry_hi[e*COL_W+:COL_W];
+      probe_lo[e] = (cnt == CNT_ONE || cnt == CNT_TWO) && (lo == probe_col);
+      probe_hi[e] = (cnt == CNT_TWO) && (hi == probe_col);
+      removed[e] = take_rows & over[e];
+      if (take_col && cnt != CNT_MANY) cnt = cnt - {1'b0, probe_lo[e]} - {1'b0, probe_hi[e]};
+      if (take_col && probe_lo[e]) lo = hi;
+      next_cnt[2*e+:2] = removed[e] ? 2'd0 : cnt;
+      next_lo[e*COL_W+:COL_W] = lo;
+      next_hi[e*COL_W+:COL_W] = hi;
+      keep[e] = ~clear & ~removed[e] & ~create_sel[e];
+      add[e] = ~clear & merge_sel[e] & ~removed[e];
+    end
+  end
 
   // control state
   always @(posedge clk or negedge rst_n) begin : s_control
-    integer e;
-    integer o;
+    integer i;
+    integer j;
+    integer p;
     if (!rst_n) begin
-      entry_valid <= {ENTRIES{1'b0}};
-      entry_older <= {ENTRIES * ENTRIES{1'b0}};
       entry_cnt <= {2 * ENTRIES{1'b0}};
-      row_clear <= {ENTRIES{1'b0}};
-      skip <= {COLS{1'b0}};
+      age <= {ENTRIES * (ENTRIES - 1) / 2{1'b0}};
       bad <= 2'b00;
       new_row_valid <= 2'b00;
       new_skips <= 2'd0;
+      skip_fresh <= 1'b0;
       unrepairable <= 1'b0;
     end else if (clear) begin
-      entry_valid <= {ENTRIES{1'b0}};
       entry_cnt <= {2 * ENTRIES{1'b0}};
-      row_clear <= {ENTRIES{1'b0}};
-      skip <= {COLS{1'b0}};
-      bad <= 2'b00;
+      bad <= start_bad & {2{HAS_ROWS != 0}};
       new_row_valid <= 2'b00;
       new_skips <= 2'd0;
+      skip_fresh <= 1'b0;
       unrepairable <= 1'b0;
     end else begin
-      if (!hold) entry_valid <= live | create_sel;
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_cnt[2*e+:2] <= merge_sel[e] ? merged_cnt : live_cnt[2*e+:2];
-        for (o = 0; o < ENTRIES; o = o + 1) begin
-          if (o != e && create_sel[e]) begin
-            entry_older[o*ENTRIES+e] <= 1'b1;
-            entry_older[e*ENTRIES+o] <= 1'b0;
-          end
+      entry_cnt <= next_cnt;
+
+      // a new entry is the youngest
+      p = 0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        for (j = i + 1; j < ENTRIES; j = j + 1) begin
+          if (create_sel[j]) age[p] <= 1'b1;
+          else if (create_sel[i]) age[p] <= 1'b0;
+          p = p + 1;
         end
       end
 
-      row_clear <= over & {ENTRIES{take_rows}};
       if (take_rows) begin
         if (spare_good[0]) begin
           new_row_valid[0] <= 1'b1;
@@ -381,7 +501,7 @@ module fr_bira_tab (
         end
       end
 
-      if (take_col || ext_found) skip <= skip | lowest;
+      skip_fresh <= take_col;
       if (take_col) new_skips <= new_skips + 2'd1;
 
       if (rec_valid && HAS_ROWS != 0) begin
@@ -393,8 +513,9 @@ module fr_bira_tab (
     end
   end
 
-  // spare addresses, read only where their valid bits are set
-  always @(posedge clk) begin
+  // spare addresses and entry contents, read only where their counts are set
+  always @(posedge clk) begin : s_data
+    integer e;
     if (take_rows) begin
       if (spare_good[0]) begin
         new_row[0+:ROW_W] <= row_first;
@@ -404,19 +525,16 @@ module fr_bira_tab (
       end
     end
     if (take_col) begin
-      if (new_skips == 2'd0) new_skip_list[0+:COL_W] <= lowest_col;
-      else new_skip_list[COL_W+:COL_W] <= lowest_col;
+      if (new_skips == 2'd0) new_skip_list[0+:COL_W] <= low_col;
+      else new_skip_list[COL_W+:COL_W] <= low_col;
+    end
+    entry_lo <= next_lo;
+    entry_hi <= next_hi;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (create_sel[e]) entry_row[e*ROW_W+:ROW_W] <= rec_row;
+      entry_bits[e*COLS+:COLS] <= (entry_bits[e*COLS+:COLS] & {COLS{keep[e]}}) |
+          (rec_bits & {COLS{add[e]}});
     end
   end
-
-  // table contents, masked by entry_valid
-  generate
-    for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
-      always @(posedge clk) begin
-        entry_bits[g*COLS+:COLS] <= live_bits[g*COLS+:COLS] | ({COLS{merge_sel[g]}} & rec_cols);
-        if (create_sel[g]) entry_row[g*ROW_W+:ROW_W] <= rec_row;
-      end
-    end
-  endgenerate
 
 endmodule
