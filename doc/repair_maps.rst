@@ -43,7 +43,8 @@ Old repairs
 Half of the maps start from a fresh memory. The other half carry an old repair
 with 0, 1 or 2 column skips (probabilities 0.40, 0.35, 0.25) on random IO bits
 below ``W``, and in the default build 0, 1 or 2 spare rows in use (0.35, 0.40,
-0.25), each on a random spare and a different random row.
+0.25), each on a random spare and a different random row. No generated old
+repair has a bad bit set. The directed cases below cover the bad bits.
 
 The defects that caused the old repair sit behind it: two cells in every
 skipped column and two cells on every replaced row. They are never read, so
@@ -109,11 +110,12 @@ Exhaustive allocator
 
 The exhaustive allocator takes the failing cells of the fail log as (row,
 physical column) pairs, mapped through the old repair's column shift. The free
-spare rows are those without an entry in the old repair, and the free spare
-columns are 2 minus the old skips. It tries every set of free columns that
-could matter and accepts the map when the rows left over fit the free spare
-rows. A row whose spare row failed needs no special case, because it can only
-be covered the same way, by a new spare row or by skipping its columns.
+spare rows are those with neither an entry nor a bad bit in the old repair, and
+the free spare columns are 2 minus the old skips. It tries every set of free
+columns that could matter and accepts the map when the rows left over fit the
+free spare rows. A row whose spare row failed needs no special case, because it
+can only be covered the same way, by a new spare row or by skipping its
+columns.
 
 Its class of a map is the first that applies:
 
@@ -216,13 +218,28 @@ default build they are:
 * Record timing: a record in the step start cycle and one in the step end
   cycle, and back-to-back records on one row, on a row that takes a spare row
   while more records arrive, and on a column that takes a spare column.
-* An old repair with no fail, and a step past the group's memories, which
-  returns UNTESTED with the old repair.
+* Spare rows marked bad in an earlier pass. Row 5 takes spare row 0, spare
+  row 0 fails in the next pass and row 5 moves to spare row 1, and in the pass
+  after that row 9 fails in one bit (a column), in three bits (unrepairable,
+  because spare row 0 is bad) and together with row 10, and row 5 fails again
+  on spare row 1. Further cases have spare row 1 bad with spare row 0 free and
+  the reverse, both spare rows bad with and without their rows, and a bad spare
+  row that keeps its row because a column covers its fail, with a new fail on
+  that row or elsewhere.
+* A full column listing for the final allocation: four rows of two columns
+  each, eight columns in all, sent as one record per row and as one record
+  per cell ending in the step end cycle, and three rows of two columns that
+  share two, which the final allocation repairs.
+* An old repair with no fail, with and without bad bits, and a step past the
+  group's memories, which returns UNTESTED with the old repair.
 
 The no-row build runs column cases instead: two columns over many rows, a row
 with two and with three failing bits, three columns, old skips with a
 replacement column fail and with a lower column, both skips used, the record
-timing case, an old repair with no fail and the step with no memory.
+timing case, four rows of two columns, an old repair with no fail and the step
+with no memory. Without spare rows the column rule takes a spare column as soon
+as one entry is in the table, so the four rows make the memory unrepairable at
+the third record and the column listing never fills.
 
 Checks
 ------
@@ -235,10 +252,11 @@ A result is optimistic when the engine calls a map repairable that the
 exhaustive allocator cannot repair, or returns a repair that does not cover
 every fail. A covering repair keeps the old skips, adds at most two in order,
 keeps every good spare row on its row, never gives a failed spare row a new
-row, and leaves no failing cell on an unskipped column of a row that is not
-moved to a good spare row. The same repair is also retested: March C- runs
-again on the map's physical defects with the new repair and must report no
-fail. No optimistic result is allowed.
+row, sets the bad bit of every spare row that failed in this step or before
+(and none in the no-row build), and leaves no failing cell on an unskipped
+column of a row that is not moved to a good spare row. The same repair is also
+retested: March C- runs again on the map's physical defects with the new repair
+and must report no fail. No optimistic result is allowed.
 
 The agreement figure is the share of maps on which the engine and the
 exhaustive allocator agree on repairable or not. The requirement is 99

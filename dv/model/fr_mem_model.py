@@ -16,15 +16,17 @@ DEFAULT_MEM_LIST = [
 
 NUM_GROUPS = 4
 DATA_MAX = 144
-REP_W = 42
+REP_W = 44
 
 UNTESTED, CLEAN, REPAIRED, UNREPAIRABLE = 0, 1, 2, 3
 STATUS_NAMES = {UNTESTED: "untested", CLEAN: "clean", REPAIRED: "repaired", UNREPAIRABLE: "unrepairable"}
 
 SOLID, CHECKER, ROW_STRIPE, COL_STRIPE = 0, 1, 2, 3
 
-REC_W = 68
-REC_SLOTS = 60
+REC_W = 70
+REC_SLOTS = 58
+REC_REP_LSB = 10
+REC_CRC_LSB = 54
 FUSE_BITS = 4096
 
 
@@ -220,15 +222,23 @@ class Repair:
     r0: int = 0
     r1v: int = 0
     r1: int = 0
+    # spare row 0 and 1 bad: image and fuses only, never in the collar's register
+    bad0: int = 0
+    bad1: int = 0
 
     def encode(self):
         return (self.c0v | self.c0 << 1 | self.c1v << 9 | self.c1 << 10
-                | self.r0v << 18 | self.r0 << 19 | self.r1v << 30 | self.r1 << 31)
+                | self.r0v << 18 | self.r0 << 19 | self.r1v << 30 | self.r1 << 31
+                | self.bad0 << 42 | self.bad1 << 43)
 
     @staticmethod
     def decode(value):
         return Repair(value & 1, value >> 1 & 0xFF, value >> 9 & 1, value >> 10 & 0xFF,
-                      value >> 18 & 1, value >> 19 & 0x7FF, value >> 30 & 1, value >> 31 & 0x7FF)
+                      value >> 18 & 1, value >> 19 & 0x7FF, value >> 30 & 1, value >> 31 & 0x7FF,
+                      value >> 42 & 1, value >> 43 & 1)
+
+    def spare_bad(self, spare):
+        return self.bad0 if spare == 0 else self.bad1
 
     def skips(self):
         return [c for valid, c in ((self.c0v, self.c0), (self.c1v, self.c1)) if valid]
@@ -400,7 +410,8 @@ class BiraReference:
         else:
             self.old_rows = [None, None]
         self.new_rows = [None, None]
-        self.bad = [False, False]
+        # a spare row marked bad in an earlier pass never takes a row again
+        self.bad = [bool(repair.bad0), bool(repair.bad1)] if row_repair else [False, False]
         self.table = []  # [row, set of physical columns], table order
         self.unrepairable = False
         self.records = 0
@@ -544,7 +555,7 @@ class BiraReference:
             new.c0v, new.c0 = 1, skips[0]
         if len(skips) > 1:
             new.c1v, new.c1 = 1, skips[1]
-        # without row repair the row entries are ignored and left as they were
+        # without row repair the row entries and bad bits are ignored and left as they were
         if self.row_repair:
             entries = []
             for spare in (0, 1):
@@ -556,6 +567,7 @@ class BiraReference:
                 else:
                     entries.append((0, 0))
             (new.r0v, new.r0), (new.r1v, new.r1) = entries
+            new.bad0, new.bad1 = int(self.bad[0]), int(self.bad[1])
         status = REPAIRED if new.encode() != self.old.encode() else CLEAN
         return status, new
 
@@ -604,8 +616,8 @@ def to_bits(value, width):
 def encode_record(pass_start, skip, repair_value, index):
     record = 1 | int(pass_start) << 1 | skip << 2
     record |= crc4(to_bits(record, 6)) << 6
-    record |= repair_value << 10
-    record |= crc16(to_bits(record, 52) + to_bits(index, 4)) << 52
+    record |= repair_value << REC_REP_LSB
+    record |= crc16(to_bits(record, REC_CRC_LSB) + to_bits(index, 4)) << REC_CRC_LSB
     return record
 
 
@@ -614,7 +626,7 @@ def header_good(record):
 
 
 def record_crc_good(record, index):
-    return crc16(to_bits(record, 52) + to_bits(index, 4)) == (record >> 52 & 0xFFFF)
+    return crc16(to_bits(record, REC_CRC_LSB) + to_bits(index, 4)) == (record >> REC_CRC_LSB & 0xFFFF)
 
 
 def array_slot(array, slot):
@@ -701,7 +713,7 @@ def reload(array, num_mems):
             continue
         pass_start = record >> 1 & 1
         skip = record >> 2 & 0xF
-        repair_value = record >> 10 & ((1 << REP_W) - 1)
+        repair_value = record >> REC_REP_LSB & ((1 << REP_W) - 1)
         if pass_start:
             if not known:
                 end_of_lost_pass()

@@ -37,6 +37,13 @@ def from_faults(number, name, mem, old, cells, expect):
     return repair_map
 
 
+def eight_columns(mem):
+    """Four pairs of distinct IO bits, eight in all, lowest with highest first."""
+    top = mem.width - 1
+    bits = [0, 1, 2, 3, top - 3, top - 2, top - 1, top]
+    return [(bits[i], bits[7 - i]) for i in range(4)]
+
+
 def row_cases(mem, number):
     """Cases of the default build."""
     fresh = mm.Repair()
@@ -117,6 +124,67 @@ def row_cases(mem, number):
         [record(mem, fresh, r, 1) for r in range(6)] + [record(mem, fresh, 6, 2), record(mem, fresh, 7, 1)],
         "columns")
     add("old repair, no fail", both, [], "clean")
+
+    # spare rows marked bad in an earlier pass: row 5 takes spare row 0, spare row 0 fails and row 5 moves
+    # to spare row 1, then row 9 fails and must not get spare row 0
+    first = mm.Repair(r0v=1, r0=5)
+    add("bad spare row, pass 2: spare row 0 under row 5 fails", first, [record(mem, first, 5, x)], "rows")
+    moved = mm.Repair(r1v=1, r1=5, bad0=1)
+    add("bad spare row, pass 3: row 9 fails in one bit", moved, [record(mem, moved, 9, x)], "columns")
+    add("bad spare row, pass 3: row 9 fails in three bits", moved, [record(mem, moved, 9, x, y, z)],
+        "unrepairable")
+    add("bad spare row, pass 3: rows 9 and 10, records in the start and end cycles", moved,
+        [record(mem, moved, 9, x), record(mem, moved, 10, y)], "columns", lead=0, tail=0)
+    add("bad spare row, pass 3: row 5 fails again on spare row 1", moved,
+        [record(mem, moved, 5, y), record(mem, moved, 9, y)], "columns")
+
+    # one spare row bad, the other free
+    bad1 = mm.Repair(bad1=1)
+    add("spare row 1 bad, spare row 0 free: a wide row", bad1, [record(mem, bad1, b, x, y, z)], "rows")
+    add("spare row 1 bad, spare row 0 free: two wide rows", bad1,
+        [record(mem, bad1, b, x, y, z), record(mem, bad1, c, x, y, z)], "unrepairable")
+    bad0 = mm.Repair(bad0=1)
+    add("spare row 0 bad, spare row 1 free: a wide row", bad0, [record(mem, bad0, b, x, y, z)], "rows")
+    add("spare row 0 bad, spare row 1 free: a single cell", bad0, [record(mem, bad0, c, y)], "rows")
+    kept1 = mm.Repair(c0v=1, c0=y, r1v=1, r1=d, bad1=1)
+    add("spare row 1 bad under its row with an old skip: the row fails again in two bits", kept1,
+        [record(mem, kept1, d, x, z)], "rows")
+
+    # both spare rows bad
+    both_bad = mm.Repair(bad0=1, bad1=1)
+    add("both spare rows bad: a row with two bits", both_bad, [record(mem, both_bad, a, x, y)], "columns")
+    add("both spare rows bad: a row with three bits", both_bad, [record(mem, both_bad, a, x, y, z)],
+        "unrepairable")
+    both_kept = mm.Repair(c0v=1, c0=x, r0v=1, r0=a, r1v=1, r1=c, bad0=1, bad1=1)
+    add("both spare rows bad under their rows: one new cell", both_kept, [record(mem, both_kept, c, y)], "columns")
+    add("both spare rows bad under their rows: two new columns", both_kept,
+        [record(mem, both_kept, a, y), record(mem, both_kept, b, z)], "unrepairable")
+
+    # a bad spare row that keeps its row because a column covers its fail
+    covered = mm.Repair(c0v=1, c0=x, r0v=1, r0=a, r1v=1, r1=c, bad0=1)
+    add("bad spare row 0 under its column: a new bit on its row", covered, [record(mem, covered, a, y)], "columns")
+    add("bad spare row 0 under its column: two new bits on its row", covered, [record(mem, covered, a, y, z)],
+        "unrepairable")
+    covered_free = mm.Repair(c0v=1, c0=x, r0v=1, r0=a, bad0=1)
+    add("bad spare row 0 under its column, spare row 1 free: its row fails in two bits", covered_free,
+        [record(mem, covered_free, a, y, z)], "rows")
+    add("bad spare row 0 under its column, spare row 1 free: a wide row elsewhere", covered_free,
+        [record(mem, covered_free, b, 0, y, z)], "rows")
+
+    # bad bits carried unchanged
+    add("bad bits and entries, no fail", covered, [], "clean")
+    add("bad bits only, no fail", both_bad, [], "clean")
+
+    # the final allocation's column listing full: four entries of two columns, eight columns in all
+    pairs = eight_columns(mem)
+    add("four rows of two columns, eight columns", fresh,
+        [record(mem, fresh, row, *pair) for row, pair in zip((a, b, c, d), pairs)], "unrepairable")
+    add("four rows of two columns, one bit at a time, end cycle", fresh,
+        [record(mem, fresh, row, bit) for row, pair in zip((d, c, b, a), pairs) for bit in pair],
+        "unrepairable", lead=0, tail=0)
+    add("three rows of two columns sharing two", fresh,
+        [record(mem, fresh, a, *pairs[0]), record(mem, fresh, b, *pairs[1]),
+         record(mem, fresh, c, pairs[0][0], pairs[1][1])], "both")
     return out
 
 
@@ -145,6 +213,8 @@ def column_cases(mem, number):
     add("records in the start and end cycles", fresh,
         [record(mem, fresh, a, x), record(mem, fresh, b, x), record(mem, fresh, c, y)], "columns", lead=0, tail=0)
     add("old repair, no fail", skip, [], "clean")
+    add("four rows of two columns, eight columns", fresh,
+        [record(mem, fresh, row, *pair) for row, pair in zip((a, b, c, d), eight_columns(mem))], "unrepairable")
     return out
 
 
@@ -156,7 +226,7 @@ def directed_maps(group, row_repair=True):
         maps += make_cases(mem, 10000 + 100 * mem.index)
 
     # a step past the group's memories: no records, UNTESTED and the old repair
-    old = mm.Repair(c0v=1, c0=1, r0v=int(row_repair), r0=2 if row_repair else 0)
+    old = mm.Repair(c0v=1, c0=1, r0v=int(row_repair), r0=2 if row_repair else 0, bad1=int(row_repair))
     idle = make(19000 + group, "step with no memory", mems[0], old, [], "clean")
     idle.step = max(mem.step for mem in mems) + 1
     maps.append(idle)

@@ -210,10 +210,10 @@ def failing_cells(mem, old, records):
 
 
 def free_resources(old, row_repair):
-    """Spare rows with no entry in the old repair, and spare columns not yet skipped."""
+    """Spare rows with no entry and no bad bit in the old repair, and spare columns not yet skipped."""
     rows = 0
     if row_repair:
-        rows = (0 if old.r0v else 1) + (0 if old.r1v else 1)
+        rows = sum(1 for spare in (0, 1) if not old.spare_row(spare)[0] and not old.spare_bad(spare))
     return rows, 2 - len(old.skips())
 
 
@@ -273,6 +273,13 @@ def repair_problems(mem, old, new, records, row_repair=True):
         problems.append("old skip dropped")
 
     bad = {hit - 1 for hit in (record.hit for record in records) if hit}
+    if row_repair:
+        bad |= {spare for spare in (0, 1) if old.spare_bad(spare)}
+        marked = {spare for spare in (0, 1) if new.spare_bad(spare)}
+        if marked != bad:
+            problems.append(f"bad bits {sorted(marked)}, failed spare rows {sorted(bad)}")
+    elif new.bad0 or new.bad1:
+        problems.append("bad bit in the no-row build")
     for spare in (0, 1):
         valid, row = old.spare_row(spare)
         if valid and spare not in bad and new.spare_row(spare) != (1, row):

@@ -68,11 +68,12 @@ def test_fast_log_matches_simulation():
 
 
 def test_record_codes():
-    record = mm.encode_record(1, 3, 0x2ABCDEF0123, 5)
+    record = mm.encode_record(1, 3, 0xEABCDEF0123, 5)
+    assert record >> mm.REC_W == 0 and record >> mm.REC_REP_LSB & (1 << mm.REP_W) - 1 == 0xEABCDEF0123
     assert mm.header_good(record)
     assert mm.record_crc_good(record, 5)
     assert not mm.record_crc_good(record, 6)
-    for bit in range(68):
+    for bit in range(mm.REC_W):
         flipped = record ^ (1 << bit)
         assert not (mm.header_good(flipped) and mm.record_crc_good(flipped, 5))
 
@@ -126,6 +127,70 @@ def test_full_array():
     assert mm.used_slots(array) == passes * count
 
 
+def test_record_layout():
+    """Field positions of the specification's record and repair tables, from a hand-built record."""
+    assert (mm.REC_W, mm.REC_SLOTS, mm.REP_W) == (70, 58, 44)
+    assert mm.REC_W * mm.REC_SLOTS <= mm.FUSE_BITS < mm.REC_W * (mm.REC_SLOTS + 1)
+    repair = mm.Repair(1, 0x81, 1, 0x8F, 1, 0x401, 1, 0x7FE, 1, 1)
+    value = repair.encode()
+    assert value == (1 | 0x81 << 1 | 1 << 9 | 0x8F << 10 | 1 << 18 | 0x401 << 19 | 1 << 30 | 0x7FE << 31
+                     | 1 << 42 | 1 << 43)
+    assert mm.Repair.decode(value) == repair
+    assert mm.Repair.decode(1 << 42) == mm.Repair(bad0=1) and mm.Repair.decode(1 << 43) == mm.Repair(bad1=1)
+
+    # record bits: start, pass start, skip, CRC-4 over bits 0 to 5, repair, CRC-16 over bits 0 to 53 and the index
+    header = 1 | 1 << 1 | 9 << 2
+    check = 0
+    for bit in [header >> b & 1 for b in range(6)]:
+        check = ((check << 1) ^ (0x3 if (check >> 3 & 1) ^ bit else 0)) & 0xF
+    body = header | check << 6 | value << 10
+    crc = 0xFFFF
+    for bit in [body >> b & 1 for b in range(54)] + [13 >> b & 1 for b in range(4)]:
+        crc = ((crc << 1) ^ (0x1021 if (crc >> 15 & 1) ^ bit else 0)) & 0xFFFF
+    assert mm.encode_record(1, 9, value, 13) == body | crc << 54
+
+
+def test_bad_bits_across_passes():
+    """Design review C2: row 5 on spare row 0, spare row 0 fails, row 5 moves to spare row 1, then row 9
+    fails and must not get spare row 0; the bad bit goes through the fuses and the reload."""
+    mem = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)[7]
+    status, first = mm.bira_reference(mem, mm.Repair(), [mm.FailRecord(5, 0b111, 0)])
+    assert (status, first) == (mm.REPAIRED, mm.Repair(r0v=1, r0=5))
+    status, second = mm.bira_reference(mem, first, [mm.FailRecord(5, 0b1, 1)])
+    assert (status, second) == (mm.REPAIRED, mm.Repair(r1v=1, r1=5, bad0=1))
+    status, third = mm.bira_reference(mem, second, [mm.FailRecord(9, 0b100, 0)])
+    assert (status, third) == (mm.REPAIRED, mm.Repair(c0v=1, c0=2, r1v=1, r1=5, bad0=1))
+    # a wide row 9 would need spare row 0, so the memory is unrepairable
+    assert mm.bira_reference(mem, second, [mm.FailRecord(9, 0b111, 0)]) == (mm.UNREPAIRABLE, second)
+    # the same without the bad bit, as an old repair without it would wrongly allow
+    assert mm.bira_reference(mem, mm.Repair(r1v=1, r1=5), [mm.FailRecord(9, 0b111, 0)]) == \
+        (mm.REPAIRED, mm.Repair(r0v=1, r0=9, r1v=1, r1=5))
+    # spare row 1 fails too: logical bit 3 is physical column 4 behind the skip of column 2, and the
+    # column covers it, so row 5 keeps spare row 1 and both bad bits are set
+    status, repair = mm.bira_reference(mem, third, [mm.FailRecord(5, 0b1000, 2)])
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(c0v=1, c0=2, c1v=1, c1=4, r1v=1, r1=5, bad0=1, bad1=1))
+    # no fail keeps the old bad bits
+    assert mm.bira_reference(mem, third, []) == (mm.CLEAN, third)
+    # without row repair the bad bits and row entries pass through
+    assert mm.bira_reference(mem, second, [mm.FailRecord(9, 0b100, 0)], row_repair=False) == \
+        (mm.REPAIRED, mm.Repair(c0v=1, c0=2, r1v=1, r1=5, bad0=1))
+
+    # three passes into the fuses, one reload
+    repairs = [0] * 8
+    array = 0
+    for repair in (first, second, third):
+        repairs[7] = repair.encode()
+        array, full = mm.program_pass(array, repairs, [0] * 7 + [1])
+        assert not full
+    result = mm.reload(array, 8)
+    assert result.repairs[7] == third.encode() and result.flags == [0] * 8 and result.records == 3
+    # a bad bit that reads 0 fails the CRC, so the memory is flagged and keeps its pass-2 repair
+    damaged = mm.reload(array & ~(1 << (2 * mm.REC_W + mm.REC_REP_LSB + 42)), 8)
+    assert damaged.flags[7] == 1 and damaged.repairs[7] == second.encode()
+    # the repair chain carries no bad bit
+    assert mm.Repair(bad0=1, bad1=1).chain_bits(mem) == mm.Repair().chain_bits(mem)
+
+
 def test_bira_example():
     """The worked example of the specification: overflow gives column 5, then RRCC."""
     mem = mm.parse_mem_list(mm.DEFAULT_MEM_LIST)[0]
@@ -162,11 +227,11 @@ def test_bira_spare_hits():
     # spare row 0 fails under row 3 and spare row 1 is free: row 3 moves to spare row 1
     old = mm.Repair(r0v=1, r0=3)
     status, repair = mm.bira_reference(mem, old, [mm.FailRecord(3, 0x1, 1)])
-    assert (status, repair) == (mm.REPAIRED, mm.Repair(r0v=0, r0=0, r1v=1, r1=3))
-    # both spare rows used: the fail takes a column and spare row 0 keeps its row
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(r0v=0, r0=0, r1v=1, r1=3, bad0=1))
+    # both spare rows used: the fail takes a column and spare row 0 keeps its row, marked bad
     old = mm.Repair(r0v=1, r0=3, r1v=1, r1=9)
     status, repair = mm.bira_reference(mem, old, [mm.FailRecord(3, 0x4, 1)])
-    assert (status, repair) == (mm.REPAIRED, mm.Repair(c0v=1, c0=2, r0v=1, r0=3, r1v=1, r1=9))
+    assert (status, repair) == (mm.REPAIRED, mm.Repair(c0v=1, c0=2, r0v=1, r0=3, r1v=1, r1=9, bad0=1))
     # three bits on a used spare row with the other one used too
     status, repair = mm.bira_reference(mem, old, [mm.FailRecord(9, 0x7, 2)])
     assert (status, repair) == (mm.UNREPAIRABLE, old)

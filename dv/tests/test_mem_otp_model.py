@@ -89,6 +89,6 @@ async def test_burn_sense_errors(dut):
 
 
 def test_otp_model():
-    build_dir = fr_runner.build("vmem/otp_model", "fr_otp_model", tb_models=False, bind_checkers=False,
+    build_dir = fr_runner.build("mem/otp_model", "fr_otp_model", tb_models=False, bind_checkers=False,
                                 extra_sources=["dv/models/fr_otp_model.sv"])
     fr_runner.run_checked(build_dir, "fr_otp_model", "test_mem_otp_model", seed=1)

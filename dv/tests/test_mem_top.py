@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import fr_mem_model as mm  # noqa: E402
 import fr_runner  # noqa: E402
-from fr_jtag import SEG_BIRA, SEG_FUSE, SEG_MBIST, SEG_TOP, FrJtag, field  # noqa: E402
+from fr_jtag import SEG_BIRA, SEG_FUSE, SEG_MBIST, SEG_TOP, FrJtag, field, set_field  # noqa: E402
 
 CLK_PS = 1876
 FAULT_SLOTS = 16
@@ -193,7 +193,7 @@ class MemBench:
             selected = field(value, 0, 4)
             assert selected == number - 1, f"BIRA segment shows MEM_SEL {selected}, expected {number - 1}"
             statuses = field(value, 4, 32)
-            image.append((number - 1, [None, field(value, 36, 42), field(value, 78, 1), field(value, 79, 1)]))
+            image.append((number - 1, [None, field(value, 36, 44), field(value, 80, 1), field(value, 81, 1)]))
         image = [entry for _, entry in sorted(image)]
         for m in range(count):
             image[m][0] = statuses >> (2 * m) & 3
@@ -302,6 +302,7 @@ class MemBench:
 
     def watch_chain(self):
         self.chain_bits = []
+        self.shift_cycles = []
         cocotb.start_soon(self._chain_monitor())
 
     async def _chain_monitor(self):
@@ -314,6 +315,41 @@ class MemBench:
                 if self.top.rc_shift.value != 1:
                     break
                 self.chain_bits.append(int(self.top.rc_chain.value) & 1)
+                self.shift_cycles.append(self.cycle())
+
+    def watch_steps(self):
+        """Record every MBIST step as (start cycle, end cycle); a step still running has no end."""
+        self.steps = []
+        cocotb.start_soon(self._step_monitor())
+
+    async def _step_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(self.top.mb_step_start)
+            await FallingEdge(dut.clk)
+            self.steps.append([self.cycle(), None])
+            await RisingEdge(self.top.mb_step_end)
+            await FallingEdge(dut.clk)
+            self.steps[-1][1] = self.cycle()
+
+    def shifts_in_steps(self):
+        """Chain shift cycles that fall inside an MBIST step, from its start strobe to its end strobe."""
+        inside = []
+        for start, end in self.steps:
+            inside += [c for c in self.shift_cycles if start <= c and (end is None or c <= end)]
+        return inside
+
+    def watch_edges(self, signal, rising=True):
+        """A list that collects the clk cycle of every rising (or falling) edge of signal."""
+        cycles = []
+
+        async def monitor():
+            while True:
+                await (RisingEdge(signal) if rising else FallingEdge(signal))
+                cycles.append(self.cycle())
+
+        cocotb.start_soon(monitor())
+        return cycles
 
     def check_chain(self, label=""):
         expected = self.model.chain()
@@ -385,6 +421,18 @@ async def retest(bench, problems, label):
     problems += bench.check_mbist(value, f"{label}: ")
     problems += await bench.check_image(f"{label}: ")
     return bench_program
+
+
+def check_steps(bench):
+    """Every run's steps were seen, and the repair chain never shifted inside one."""
+    problems = []
+    if not bench.steps or any(end is None for _, end in bench.steps):
+        problems.append(f"step monitor: {len(bench.steps)} steps seen, some without an end")
+    inside = bench.shifts_in_steps()
+    if inside:
+        problems.append(f"the repair chain shifted in {len(inside)} cycles inside MBIST steps, first at cycle "
+                        f"{inside[0]}")
+    return problems
 
 
 def finish(problems):
@@ -474,6 +522,9 @@ def legal_repair(rng, mem):
         repair.r0v, repair.r0 = 1, rows[0]
     if rng.random() < 0.5:
         repair.r1v, repair.r1 = 1, rows[1]
+    # a bad spare row may keep its row, when a column covers its fail, or have none
+    repair.bad0 = int(rng.random() < 0.3)
+    repair.bad1 = int(rng.random() < 0.3)
     return repair.encode()
 
 
@@ -569,22 +620,394 @@ async def test_fuse_program_reload(dut):
     finish(problems)
 
 
+def spare_row_faults(bench):
+    """Three memories whose spare rows fail in later passes, by pass: {memory: {cell: value}}.
+
+    Memory 7 is the review case: row 5 takes spare row 0, spare row 0 fails and row 5 moves to spare row 1,
+    then row 9 fails in one bit and must take a column, because spare row 0 is bad and a spare row 0 under
+    row 9 would fail its retest. Memory 0 has both spare rows in use and each fails in a later pass, so
+    columns cover them and both keep their rows. Memory 5 starts from a fuse record with spare row 1 bad
+    under row 7 behind an old skip and spare row 0 free, so a wide row takes spare row 0.
+    """
+    rows7 = bench.mems[7].rows
+    rows0 = bench.mems[0].rows
+    rows5 = bench.mems[5].rows
+    return [
+        {7: {(5, 0, 1): 1, (5, 1, 4): 0, (5, 2, 6): 1},
+         0: {(5, 0, 3): 1, (5, 1, 20): 0, (5, 3, 50): 1, (12, 2, 7): 0, (12, 0, 33): 1, (12, 1, 63): 1},
+         5: {(11, 0, 2): 1, (11, 1, 40): 0, (11, 3, 71): 1}},
+        {7: {(rows7, 2, 3): 1},
+         0: {(rows0, 1, 10): 1}},
+        {7: {(9, 1, 2): 0},
+         0: {(rows0 + 1, 3, 40): 0},
+         5: {(rows5 + 1, 2, 30): 1}},
+    ]
+
+
+@cocotb.test()
+async def test_bad_spare_rows_three_passes(dut):
+    """Three passes with programming between them and a reload at the end: each retest passes, the image
+    and the fuses equal the model's, and the reload brings back the cumulative repair with its bad bits."""
+    bench = MemBench(dut)
+    assert len(bench.mems) == 8 and bench.model.row_repair
+    await bench.start()
+    bench.watch_chain()
+    bench.watch_steps()
+    problems = []
+
+    # memory 5's earlier repair: spare row 1 failed under row 7 and an old skip of column 12 covers it
+    mem5 = bench.mems[5]
+    earlier = mm.Repair(c0v=1, c0=12, r1v=1, r1=7, bad1=1)
+    repairs = [0] * 8
+    repairs[5] = earlier.encode()
+    array, _ = mm.program_pass(0, repairs, [0, 0, 0, 0, 0, 1, 0, 0])
+    bench.otp_load(array)
+    bench.model.array = array
+    await reset_and_reload(bench, problems, "preloaded")
+    faults = {m: {} for m in range(8)}
+    faults[5][(mem5.rows + 1, 1, 12)] = 1
+
+    await bench.load_program(solid_program(), 0)
+    history = []
+    for number, added in enumerate(spare_row_faults(bench), start=1):
+        label = f"pass {number}"
+        for m, cells in added.items():
+            faults[m].update(cells)
+            bench.set_faults(m, faults[m])
+        value = await bench.run()
+        problems += bench.check_mbist(value, f"{label}: ")
+        problems += await bench.check_image(f"{label}: ")
+        problems += bench.check_chain(f"{label}: ")
+        for m in added:
+            if bench.model.status[m] != mm.REPAIRED:
+                problems.append(f"model: {label} gives memory {m} status {mm.STATUS_NAMES[bench.model.status[m]]}")
+        history.append([mm.Repair.decode(r) for r in bench.model.repairs])
+
+        await retest(bench, problems, f"{label} retest")
+        if any(bench.model.mem_fail):
+            problems.append(f"model: {label} retest fails in memories {bench.model.mem_fail}")
+
+        await bench.program_fuses()
+        bench.model.program()
+        check_otp(bench, problems, label)
+        await check_fuse_segment(bench, problems, f"{label} PROGRAM: ")
+        problems += await bench.check_image(f"{label} PROGRAM: ")
+
+    # the scenario did what it is for, in the model
+    wanted = [
+        (7, 0, mm.Repair(r0v=1, r0=5)),
+        (7, 1, mm.Repair(r1v=1, r1=5, bad0=1)),
+        (7, 2, mm.Repair(c0v=1, c0=2, r1v=1, r1=5, bad0=1)),
+        (0, 1, mm.Repair(c0v=1, c0=10, r0v=1, r0=5, r1v=1, r1=12, bad0=1)),
+        (0, 2, mm.Repair(c0v=1, c0=10, c1v=1, c1=40, r0v=1, r0=5, r1v=1, r1=12, bad0=1, bad1=1)),
+        (5, 0, mm.Repair(c0v=1, c0=12, r0v=1, r0=11, r1v=1, r1=7, bad1=1)),
+    ]
+    for m, number, repair in wanted:
+        if history[number][m] != repair:
+            problems.append(f"model: memory {m} after pass {number + 1} has {history[number][m]}, scenario wants {repair}")
+
+    cumulative = list(bench.model.repairs)
+    await reset_and_reload(bench, problems, "reload")
+    if bench.model.repairs != cumulative:
+        problems.append("model: the reload does not give back the cumulative repair")
+    await bench.load_program(mm.march_c_minus(), 0)
+    await retest(bench, problems, "retest after reload")
+    if any(bench.model.mem_fail):
+        problems.append(f"model: the retest after reload fails in memories {bench.model.mem_fail}")
+    problems += check_steps(bench)
+    finish(problems)
+
+
+def random_defects(rng, mem, repair_value, second):
+    """Physical stuck-at cells of one memory for one pass, drawn in logical positions and placed where the
+    current repair puts them; the second pass also hits the spare rows and replacement columns in use."""
+    repair = mm.Repair.decode(repair_value)
+    row, col, bit = rng.randrange(mem.rows), rng.randrange(mem.cols), rng.randrange(mem.width)
+    kind = rng.choice(["clean", "cells", "cells", "row", "column", "cluster", "unrepairable"])
+    cells = []
+    if kind == "cells":
+        cells = [(rng.randrange(mem.rows), rng.randrange(mem.cols), rng.randrange(mem.width))
+                 for _ in range(rng.randint(1, 3))]
+    elif kind == "row":
+        cells = [(row, rng.randrange(mem.cols), b) for b in rng.sample(range(mem.width), 3)]
+    elif kind == "column":
+        cells = [(r, rng.randrange(mem.cols), bit) for r in rng.sample(range(mem.rows), rng.randint(2, 4))]
+    elif kind == "cluster":
+        first = rng.randrange(mem.rows - 2)
+        low = rng.randrange(mem.width - 2)
+        cells = [(r, col, b) for r in range(first, first + rng.choice([2, 3]))
+                 for b in range(low, low + rng.choice([2, 3]))]
+    elif kind == "unrepairable":
+        rows = rng.sample(range(mem.rows), 5)
+        bits = rng.sample(range(mem.width), 5)
+        cells = [(r, rng.randrange(mem.cols), b) for r, b in zip(rows, bits)]
+    faults = {}
+    for r, c, b in cells:
+        faults[(repair.row_map(r, mem.rows)[0], c, repair.phys_col(b))] = rng.getrandbits(1)
+    if second:
+        for spare in (0, 1):
+            if repair.spare_row(spare)[0] and rng.random() < 0.5:
+                faults[(mem.rows + spare, rng.randrange(mem.cols), rng.randrange(mem.width + 2))] = 1
+                kind += f", spare row {spare}"
+        used = {repair.phys_col(b) for b in range(mem.width)}
+        for column in (mem.width, mem.width + 1):
+            if column in used and rng.random() < 0.3:
+                faults[(rng.randrange(mem.rows), rng.randrange(mem.cols), column)] = 0
+                kind += f", column {column}"
+    return faults, kind
+
+
+def random_program(rng):
+    """A March program that reads both values at every cell, so a repair of its fails passes its retest."""
+    background = rng.getrandbits(144)
+    choice = rng.randrange(4)
+    if choice == 0:
+        return mm.march_c_minus(col_fast=bool(rng.getrandbits(1)), background=rng.randrange(4)), background
+    if choice == 1:
+        return mm.checkerboard(), background
+    if choice == 2:
+        return column_fast_program(), background
+    return solid_program(), background
+
+
+@cocotb.test()
+async def test_random_two_passes(dut):
+    """Random defects on every memory in two passes, the second on top of the first's repairs and spares,
+    programmed after each pass, reloaded at the end and retested, all against the model."""
+    seed = int(os.environ.get("FR_MEM_SEED", "1"))
+    rng = random.Random(seed)
+    bench = MemBench(dut)
+    await bench.start()
+    bench.watch_chain()
+    bench.watch_steps()
+    problems = []
+    faults = {mem.index: {} for mem in bench.mems}
+    for number in (1, 2):
+        label = f"seed {seed} pass {number}"
+        kinds = []
+        for mem in bench.mems:
+            while True:
+                added, kind = random_defects(rng, mem, bench.model.repairs[mem.index], number == 2)
+                if len({**faults[mem.index], **added}) <= FAULT_SLOTS:
+                    break
+            faults[mem.index].update(added)
+            bench.set_faults(mem.index, faults[mem.index])
+            kinds.append(kind)
+        elements, background = random_program(rng)
+        await bench.load_program(elements, background)
+        value = await bench.run()
+        print(f"{label}: defects {kinds}, status {[mm.STATUS_NAMES[s] for s in bench.model.status]}")
+        problems += bench.check_mbist(value, f"{label}: ")
+        problems += await bench.check_image(f"{label}: ")
+        problems += bench.check_chain(f"{label}: ")
+
+        repaired = [m for m, status in enumerate(bench.model.status) if status in (mm.REPAIRED, mm.CLEAN)]
+        await retest(bench, problems, f"{label} retest")
+        still = [m for m in repaired if bench.model.mem_fail[m]]
+        if still:
+            problems.append(f"model: {label} retest fails in repaired memories {still}")
+
+        await bench.program_fuses()
+        bench.model.program()
+        check_otp(bench, problems, label)
+        await check_fuse_segment(bench, problems, f"{label} PROGRAM: ")
+
+    cumulative = list(bench.model.repairs)
+    await reset_and_reload(bench, problems, f"seed {seed} reload")
+    if bench.model.repairs != cumulative:
+        problems.append("model: the reload does not give back the cumulative repair")
+    await bench.load_program(mm.march_c_minus(), 0)
+    await retest(bench, problems, f"seed {seed} retest after reload")
+    problems += check_steps(bench)
+    finish(problems)
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+@cocotb.test()
+async def test_program_with_reload(dut):
+    """PROGRAM alone lets a run start during the pass, and its step ends shift the chain; PROGRAM and RELOAD
+    in one write hold repair-done low from the write to the end of the reload, so every START in between
+    is refused; START in the same scan as PROGRAM and RELOAD runs and the fuse update is refused. The chain
+    never shifts inside a step, and the fuses, image and chain equal the model's."""
+    bench = MemBench(dut)
+    assert len(bench.mems) == 8 and bench.model.row_repair
+    await bench.start()
+    bench.watch_chain()
+    bench.watch_steps()
+    jtag = bench.jtag
+    problems = []
+    busy_rises = bench.watch_edges(dut.sts_mbist_busy)
+    done_falls = bench.watch_edges(dut.sts_repair_done, rising=False)
+    done_rises = bench.watch_edges(dut.sts_repair_done)
+    pulses = bench.watch_edges(dut.otp_prog)
+    senses = bench.watch_edges(dut.otp_sense)
+
+    # A long pulse and sense stretch programming and the reload (about 2,300 cycles) past the
+    # 2,000 cycles of one segment write, so that a START can land in either.
+    await jtag.write_fields(SEG_FUSE, [(2, 8, 40), (10, 4, 15)], settle=24)
+
+    # first pass: repairs on four memories
+    rng = random.Random(8)
+    for m, kind in {0: "row", 3: "cells", 5: "col", 6: "row"}.items():
+        bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+    await bench.load_program(solid_program(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "pass 1: ")
+    problems += await bench.check_image("pass 1: ")
+
+    # PROGRAM alone, and a retest started once the first pulse is out; the retest changes no repair, so
+    # the records do not depend on when its steps end
+    await jtag.open(1 << SEG_MBIST | 1 << SEG_FUSE)
+    mark = len(pulses)
+    falls = len(done_falls)
+    # the settle runs TCK on, which the update needs to cross to clk
+    await jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=24)
+    await wait_level(dut.otp_prog, 1, 20000, "PROGRAM sent no pulse")
+    await jtag.write_fields(SEG_MBIST, [(0, 1, 1)], settle=24)
+    await wait_level(dut.sts_mbist_busy, 1, 4000, "START during a PROGRAM alone was not taken")
+    started = bench.cycle()
+    await wait_level(dut.sts_mbist_busy, 0, 40000, "the run during PROGRAM never ended")
+    value = await jtag.read_seg(SEG_MBIST)
+    while field(await jtag.read_seg(SEG_FUSE), 14, 1):
+        await clk_time(2000)
+    if not any(cycle > started for cycle in pulses[mark:]):
+        problems.append("PROGRAM alone: no pulse after the run started, so the two did not overlap")
+    if len(done_falls) != falls:
+        problems.append("PROGRAM alone: repair-done fell")
+    bench.model.program()
+    bench.fail_logs = bench.model.run(bench.elements, bench.background)
+    if any(bench.model.mem_fail):
+        problems.append(f"model: the retest during PROGRAM fails in memories {bench.model.mem_fail}")
+    problems += bench.check_mbist(value, "run during PROGRAM: ")
+    problems += await bench.check_image("run during PROGRAM: ")
+    problems += bench.check_chain("run during PROGRAM: ")
+    check_otp(bench, problems, "PROGRAM alone")
+    await check_fuse_segment(bench, problems, "PROGRAM alone: ")
+
+    # second pass on other memories
+    for m, kind in {1: "row", 2: "cells", 4: "col", 7: "row"}.items():
+        bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+    value = await bench.run()
+    problems += bench.check_mbist(value, "pass 2: ")
+    problems += await bench.check_image("pass 2: ")
+    before = bench.model.array
+    bench.model.program()
+    burns = popcount(bench.model.array) - popcount(before)
+    if burns < 40:
+        problems.append(f"model: the second pass burns only {burns} bits, too few to overlap a START")
+
+    # PROGRAM and RELOAD in one write, then STARTs until repair-done rises, each read back while it is low
+    await jtag.open(1 << SEG_MBIST | 1 << SEG_FUSE)
+    mark = len(pulses)
+    sense_mark = len(senses)
+    busy_mark = len(busy_rises)
+    falls, rises = len(done_falls), len(done_rises)
+    await jtag.write_fields(SEG_FUSE, [(0, 1, 1), (1, 1, 1)], settle=24)
+    written = bench.cycle()
+    attempts = []
+    while len(done_rises) == rises:
+        await jtag.write_fields(SEG_MBIST, [(0, 1, 1)], settle=16)
+        if len(done_rises) == rises:
+            attempts.append(bench.cycle())
+            value = await jtag.read_seg(SEG_MBIST, settle=0)
+            if not field(value, 65, 1) or field(value, 62, 1):
+                problems.append(f"START at cycle {attempts[-1]}: MBIST REFUSED {field(value, 65, 1)}, BUSY "
+                                f"{field(value, 62, 1)} while repair-done is low")
+        assert bench.cycle() - written < 400000, "repair-done never rose after PROGRAM with RELOAD"
+    # The last START can reach the clk side just after repair-done rises, and then it runs.
+    await clk_time(200)
+    rise_cycle = done_rises[rises]
+    early = [c for c in busy_rises[busy_mark:] if c <= rise_cycle]
+    late = [c for c in busy_rises[busy_mark:] if c > rise_cycle]
+    if early:
+        problems.append(f"MBIST started during PROGRAM with RELOAD, at cycles {early}")
+    if late:
+        await wait_level(dut.sts_mbist_busy, 0, 40000, "the run after PROGRAM with RELOAD never ended")
+    value = await jtag.read_seg(SEG_MBIST)
+    if not late:
+        problems += bench.check_mbist(value, "after the refused STARTs: ")
+    elif field(value, 65, 1):
+        problems.append("MBIST REFUSED still set after the START that ran")
+
+    new_pulses = pulses[mark:]
+    new_senses = senses[sense_mark:]
+    fall = done_falls[falls:]
+    rise = done_rises[rises:]
+    if len(fall) != 1 or len(rise) != 1 or len(new_pulses) != burns:
+        problems.append(f"PROGRAM with RELOAD: repair-done fell {len(fall)} and rose {len(rise)} times, "
+                        f"{len(new_pulses)} pulses for {burns} bits")
+    else:
+        if not fall[0] < min(new_pulses + new_senses):
+            problems.append("repair-done fell after the first OTP operation of PROGRAM with RELOAD")
+        if not rise[0] > max(new_pulses + new_senses):
+            problems.append("repair-done rose before the last OTP operation of the reload")
+        last_pulse = max(new_pulses)
+        during_program = [c for c in attempts if fall[0] < c < last_pulse]
+        during_reload = [c for c in attempts if last_pulse < c < rise[0]]
+        print(f"PROGRAM with RELOAD: write at cycle {written}, repair-done low {fall[0]} to {rise[0]}, "
+              f"pulses {min(new_pulses)} to {last_pulse}, STARTs at {attempts}")
+        if not during_program or not during_reload:
+            problems.append(f"STARTs did not land in both halves: {len(during_program)} while programming, "
+                            f"{len(during_reload)} while reloading")
+
+    bench.model.reload()
+    check_otp(bench, problems, "PROGRAM with RELOAD")
+    problems += bench.check_chain("PROGRAM with RELOAD: ")
+    if late:
+        print(f"the last START reached MBIST after repair-done rose, at cycle {late[0]}, and ran")
+        bench.fail_logs = bench.model.run(bench.elements, bench.background)
+        problems += bench.check_mbist(value, "run after PROGRAM with RELOAD: ")
+    problems += await bench.check_image("PROGRAM with RELOAD: ")
+    await check_fuse_segment(bench, problems, "PROGRAM with RELOAD: ")
+
+    # a START after repair-done runs, and the reloaded repairs pass their retest
+    await retest(bench, problems, "retest after PROGRAM with RELOAD")
+    if any(bench.model.mem_fail):
+        problems.append(f"model: the retest after PROGRAM with RELOAD fails in memories {bench.model.mem_fail}")
+
+    # START and PROGRAM with RELOAD in one scan: the MBIST segment crosses first and starts the run, so
+    # the fuse update finds MBIST busy and is refused
+    await jtag.open(1 << SEG_MBIST | 1 << SEG_FUSE)
+    sense_mark = len(senses)
+    falls = len(done_falls)
+    await jtag.segnet({SEG_MBIST: set_field(jtag.shadow[SEG_MBIST], 0, 1, 1),
+                       SEG_FUSE: set_field(jtag.shadow[SEG_FUSE], 0, 2, 0b11)})
+    await jtag.idle(24)
+    await wait_level(dut.sts_mbist_busy, 1, 4000, "START sent with PROGRAM and RELOAD did not run")
+    await wait_level(dut.sts_mbist_busy, 0, 40000, "the run sent with PROGRAM and RELOAD never ended")
+    value = await jtag.read_seg(SEG_MBIST)
+    fuse = await jtag.read_seg(SEG_FUSE)
+    bench.fail_logs = bench.model.run(bench.elements, bench.background)
+    problems += bench.check_mbist(value, "START with PROGRAM and RELOAD: ")
+    problems += await bench.check_image("START with PROGRAM and RELOAD: ")
+    if not field(fuse, 17, 1) or len(senses) != sense_mark or len(done_falls) != falls:
+        problems.append(f"PROGRAM with RELOAD sent with START: fuse REFUSED {field(fuse, 17, 1)}, "
+                        f"{len(senses) - sense_mark} senses, repair-done fell {len(done_falls) - falls} times")
+    problems += check_steps(bench)
+    finish(problems)
+
+
 @cocotb.test()
 async def test_fuse_full(dut):
     """PROGRAM that does not fit sets FULL and burns nothing; one that fits exactly fills the array."""
     bench = MemBench(dut)
     assert len(bench.mems) == 8, "the slot counts below are worked out for eight memories"
+    assert mm.REC_SLOTS == 58
     rng = random.Random(4)
     array = 0
+    # seven passes fill 55 of the 58 slots
     for number in range(7):
         repairs = [legal_repair(rng, mem) for mem in bench.mems]
-        if number == 6:
-            # the last pass leaves most memories unrepaired, so new defects there are visible
+        if number >= 5:
+            # the last passes leave most memories unrepaired, so new defects there are visible
             repairs = [repairs[m] if m == 6 else 0 for m in range(8)]
-        array, full = mm.program_pass(array, repairs, [1] * 8)
+        changed = [1] * 7 + [int(number < 6)]
+        array, full = mm.program_pass(array, repairs, changed)
         assert not full
-    array, _ = mm.program_pass(array, [0] * 8, [0, 0, 0, 1, 0, 0, 0, 0])
-    assert mm.used_slots(array) == 57
+    assert mm.used_slots(array) == 55
     await bench.start()
     bench.watch_chain()
     bench.otp_load(array)
@@ -851,14 +1274,14 @@ async def test_reload_only_refuses_program(dut):
     finish(problems)
 
 
-def run_top(testcase, build="default", seed=1, mem_list=SMALL_MEM_LIST, module="test_mem_top"):
+def run_top(testcase, build="default", seed=1, mem_list=SMALL_MEM_LIST, module="test_mem_top", extra_env=None):
     """Run cocotb tests of module on fr_tb with two nodes; mem_list None keeps fr_top's default list.
 
     Every group of tests on one build and list shares its simulator, which the first group builds.
     """
     parameters = {"NUM_NODES": 2, "CHAIN_LEN": 16}
-    env = {"FR_BUILD_NAME": build}
-    name = f"vmem/top_{build}"
+    env = {"FR_BUILD_NAME": build, **(extra_env or {})}
+    name = f"mem/top_{build}"
     if mem_list is not None:
         name += "_small" if mem_list == SMALL_MEM_LIST else f"_{mm.mem_list_param(mem_list):x}"
         parameters["NUM_MEMS"] = len(mem_list)
@@ -882,7 +1305,8 @@ def test_small_list_shape():
 # One pytest test per cocotb test, so that xdist runs them side by side on one shared build
 SMALL_LIST_TESTS = [
     "test_march_c", "test_two_shapes_one_step",
-    "test_fuse_program_reload", "test_fuse_full", "test_fuse_damaged_records",
+    "test_fuse_program_reload", "test_bad_spare_rows_three_passes", "test_program_with_reload", "test_fuse_full",
+    "test_fuse_damaged_records",
     "test_clk_reset_mid_run", "test_tap_access_after_clk_reset", "test_tck_reset_mid_run",
 ]
 
@@ -890,6 +1314,11 @@ SMALL_LIST_TESTS = [
 @pytest.mark.parametrize("testcase", SMALL_LIST_TESTS)
 def test_mem_small_list(testcase):
     run_top([testcase])
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_mem_random_two_passes(seed):
+    run_top(["test_random_two_passes"], extra_env={"FR_MEM_SEED": str(seed)})
 
 
 def test_mem_default_list():
