@@ -594,6 +594,7 @@ class ScanModel:
         self.dropped_since = False
         self.cap_fault_since = False
         self.geometry = Geometry([DISABLED] * self.num_nodes)
+        self.has_figures = False
         self.state = "header"
         self.hunting = False
         self.skip = 0
@@ -648,13 +649,12 @@ class ScanModel:
         if format_error:
             self._bad_length(opcode)
             return
+        # The length is checked against the head's figures before the unconfigured and resync states
+        # apply. From reset to the first good CONFIG the head has no figures, and we skip every MASK,
+        # PATTERN and FLUSH by its length as unconfigured, because the specification gives no figures.
         streamed = opcode in (MASK, PATTERN, FLUSH)
-        if streamed and not self.configured:
+        if streamed and not self.has_figures:
             self.count_drop(DROP_UNCONFIGURED)
-            self._skip(fields.length)
-            return
-        if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
-            self.count_drop(DROP_RESYNC)
             self._skip(fields.length)
             return
         expected = {
@@ -667,6 +667,14 @@ class ScanModel:
         }[opcode]
         if fields.length != expected:
             self._bad_length(opcode)
+            return
+        if streamed and not self.configured:
+            self.count_drop(DROP_UNCONFIGURED)
+            self._skip(fields.length)
+            return
+        if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
+            self.count_drop(DROP_RESYNC)
+            self._skip(fields.length)
             return
         self.state = "collect"
         self.expected = expected
@@ -760,6 +768,7 @@ class ScanModel:
 
     def _apply_config(self, configs):
         self.geometry = Geometry(configs)
+        self.has_figures = True
         for node in self.nodes:
             node.config = configs[node.index]
             node.prefix = self.geometry.prefix[node.index]

@@ -65,6 +65,8 @@ module fr_pad_model #(
   integer        ready_seen;
   integer        reset_violations;
   integer        first_violation;
+  // what the first violation was: in_ready, out_valid, scan_en low, cap_req, core_shift, in_ready early
+  reg     [5:0]  first_violation_kind;
 
   integer        d;
   integer        rising;
@@ -103,6 +105,7 @@ module fr_pad_model #(
     ready_seen = 0;
     reset_violations = 0;
     first_violation = -1;
+    first_violation_kind = 6'd0;
   end
 
   always @(posedge clk) begin
@@ -115,13 +118,19 @@ module fr_pad_model #(
       ready_seen <= 0;
       if (armed && (in_ready || out_valid || !scan_en || |cap_req || |core_shift)) begin
         reset_violations <= reset_violations + 1;
-        if (first_violation < 0) first_violation <= cycle;
+        if (first_violation < 0) begin
+          first_violation <= cycle;
+          first_violation_kind <= {1'b0, |core_shift, |cap_req, !scan_en, out_valid, in_ready};
+        end
       end
     end else begin
       high_samples <= high_samples + 1;
       if (in_ready && high_samples < 2) begin
         reset_violations <= reset_violations + 1;
-        if (first_violation < 0) first_violation <= cycle;
+        if (first_violation < 0) begin
+          first_violation <= cycle;
+          first_violation_kind <= 6'b100000;
+        end
       end
       if (in_ready && ready_seen == 0) ready_seen <= high_samples + 1;
     end

@@ -1,7 +1,7 @@
 """TAP and segment-network driver on cocotbext-jtag."""
 import logging
 
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 
 IR_IDCODE = 0b0001
@@ -151,6 +151,74 @@ class FrJtag:
         self.driver.tx_fsm.state = "RUN_TEST_IDLE"
         self.driver.clock_gated = False
         return captured, tdo_en_low
+
+    def segnet_vector(self, writes=None, next_open=None):
+        """The SEGNET shift vector and its length for writes over the shadow, as segnet() builds it."""
+        writes = writes or {}
+        if next_open is None:
+            next_open = self.open_mask
+        layout, length = chain_layout(self.open_mask)
+        vector = 0
+        for seg in range(NUM_SEGS):
+            vector |= (next_open >> seg & 1) << layout[("sib", seg)]
+            if ("seg", seg) in layout:
+                value = writes.get(seg, self.shadow[seg]) & ((1 << SEGMENTS[seg][0]) - 1)
+                vector |= value << layout[("seg", seg)]
+        return vector, length
+
+    async def bitbang(self, tms_bits, tdi_bits=None, at_rise=None):
+        """Drive one TMS and TDI bit per TCK cycle with TCK running, each set on the falling edge before
+        its rising edge. Returns TDO as seen just before each rising edge. at_rise(index), when given, is
+        called at every rising edge, so a test can start something at an exact edge.
+
+        The driver's state machines are not told what happened; the caller puts them right.
+        """
+        dut = self.dut
+        tdi_bits = tdi_bits or [0] * len(tms_bits)
+        # TMS low first, so the edge that restarts TCK keeps the TAP in Run-Test/Idle
+        dut.tms.value = 0
+        self.driver.clock_gated = True
+        await FallingEdge(dut.tck)
+        tdo = []
+        for index, (tms, tdi) in enumerate(zip(tms_bits, tdi_bits)):
+            dut.tms.value = tms
+            dut.tdi.value = tdi
+            await ReadOnly()
+            try:
+                tdo.append(int(dut.tdo.value))
+            except ValueError:
+                tdo.append(None)
+            await RisingEdge(dut.tck)
+            if at_rise is not None:
+                at_rise(index)
+            await FallingEdge(dut.tck)
+        self.driver.clock_gated = False
+        return tdo
+
+    @staticmethod
+    def dr_sequence(width, value=0, from_reset=False):
+        """TMS and TDI bits of a DR scan from Run-Test/Idle (or Test-Logic-Reset) back to Run-Test/Idle.
+
+        Returns (tms, tdi, first shift edge, Update-DR edge): the shift edges are first to
+        first + width - 1, and the Update-DR edge is the rising edge that enters Update-DR.
+        """
+        lead = [0, 1, 0, 0] if from_reset else [1, 0, 0]
+        tms = lead + [0] * (width - 1) + [1, 1, 0]
+        first = len(lead)
+        tdi = [0] * first + [(value >> i) & 1 for i in range(width)] + [0, 0]
+        return tms, tdi, first, first + width
+
+    @staticmethod
+    def ir_sequence(ir, ir_len=4):
+        """TMS and TDI bits of an IR scan from Run-Test/Idle back to Run-Test/Idle."""
+        tms = [1, 1, 0, 0] + [0] * (ir_len - 1) + [1, 1, 0]
+        tdi = [0] * 4 + [(ir >> i) & 1 for i in range(ir_len)] + [0, 0]
+        return tms, tdi
+
+    def synced_idle(self):
+        """Tell the driver that the TAP is in Run-Test/Idle after a bit-banged sequence."""
+        self.driver.tx_fsm.state = "RUN_TEST_IDLE"
+        self.driver.rx_fsm.state = "RUN_TEST_IDLE"
 
     def after_tap_reset(self):
         self.driver.tx_fsm.reset_state()

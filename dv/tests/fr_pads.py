@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+from cocotb_tools.runner import get_results
 
 import fr_runner
 from model.fr_scan_model import WORD_MASK, ScanModel, crc16, decode_header
@@ -151,6 +152,7 @@ class ScanBench:
                      "high_samples", "ready_seen", "quiet_run"):
             getattr(pads, name).value = 0
         pads.first_violation.value = -1
+        pads.first_violation_kind.value = 0
         pads.quiet_target.value = 1 << 30
         pads.drop.value = 0
         pads.in_valid.value = 0
@@ -166,13 +168,24 @@ class ScanBench:
         await self.reset()
 
     async def reset(self, cycles=4):
-        dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
+        await FallingEdge(self.dut.clk)
+        self.assert_reset()
+        await self.release_reset(cycles)
+
+    def assert_reset(self):
+        """rst_n falls now, at any point of the clk cycle."""
+        self.dut.rst_n.value = 0
         self.in_reset = True
+
+    async def release_reset(self, cycles=4):
+        """rst_n rises on the falling clk edge cycles edges from now; the pads and the model restart."""
         for _ in range(cycles):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+            await FallingEdge(self.dut.clk)
+        self.reset_released()
+
+    def reset_released(self):
+        """rst_n rises now; the pads drop their queue and the model and core copies restart."""
+        self.dut.rst_n.value = 1
         self.in_reset = False
         # a word offered when reset came is not offered again, and the queue is dropped
         self.pads.drop_to.value = self._tx_count
@@ -337,12 +350,22 @@ class ScanBench:
                 if count:
                     problems.append(f"domain {d}: {name} {count}")
         if self.reset_violations:
-            problems.append(f"pads active in reset at cycles {self.reset_violations[:4]}")
+            kind = int(self.pads.first_violation_kind.value)
+            names = [name for bit, name in enumerate(["in_ready", "out_valid", "scan_en low", "cap_req", "core_shift",
+                                                      "in_ready within two cycles of the release"]) if kind >> bit & 1]
+            problems.append(f"pads active in reset: {len(self.reset_violations)} cycles, the first at cycle "
+                            f"{self.reset_violations[0]} with {', '.join(names)}")
         assert not problems, "timing checks failed:\n  " + "\n  ".join(problems)
 
     def efficiency(self, payload_bits, first, last):
         cycles = self.accepted[last] - self.accepted[first] + 1
         return payload_bits / (32 * cycles)
+
+
+def cocotb_tests(namespace, leave_out=()):
+    """Names of the cocotb tests defined in a test module's namespace, less those left out."""
+    names = [obj.name for obj in list(namespace.values()) if hasattr(obj, "func") and hasattr(obj, "expect_fail")]
+    return [name for name in names if name not in leave_out]
 
 
 def build_path(name):
@@ -365,6 +388,24 @@ def run_cocotb(module, name, num_nodes=16, build="default", testcase=None, chain
     build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
                                 parameters={"NUM_NODES": num_nodes, "CHAIN_LEN": chain_len,
                                             "NUM_MEMS": len(SCAN_MEM_LIST), "MEM_LIST": f"512'h{mem_list:0128x}"})
-    fr_runner.run_checked(build_dir, "fr_tb", module, seed=seed, testcase=testcase,
+    # a list of cocotb tests would make a results file name too long, so it gets a short label
+    label = f"{module}_selected" if isinstance(testcase, (list, tuple)) and len(testcase) > 1 else None
+    fr_runner.run_checked(build_dir, "fr_tb", module, seed=seed, testcase=testcase, label=label,
                           extra_env={"FR_NUM_NODES": str(num_nodes), "FR_CHAIN_LEN": str(chain_len),
                                      "FR_BUILD_NAME": build})
+
+
+def run_known_failure(module, name, case, num_nodes=16, **kwargs):
+    """Run one cocotb test that fails on the current design, for a strict expected failure.
+
+    Only a test that ran and failed raises AssertionError; a build or simulator fault, or a missing
+    results file, stays an error.
+    """
+    try:
+        run_cocotb(module, name, num_nodes=num_nodes, testcase=[case], **kwargs)
+    except SystemExit:
+        results = fr_runner.BUILD / name / f"results_{module}_{case}.xml"
+        total, failed = get_results(results)
+        if total == 1 and failed == 1:
+            raise AssertionError(f"{module}.{case} failed") from None
+        raise

@@ -182,6 +182,109 @@ async def test_compare_pass_and_fail(dut):
     bench.check_timing()
 
 
+@cocotb.test()
+async def test_restart_behind_commit(dut):
+    """A CONFIG or a CLEAR right behind the trailer of a committed compare PATTERN, while that pattern's
+    commit may still be on its way to the pattern count: the first fail after it reports pattern 0."""
+    import copy
+    bench = ScanBench(dut)
+    await bench.start()
+    rng = random.Random(11)
+    model = bench.model
+    configs = compare_configs(rng, bench.num_nodes)
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet()
+    node = 1
+    for restart in ("config", "clear", "config", "clear"):
+        for flags in (FLAG_CAPTURE, 0):
+            good = copy.deepcopy(model)
+            stream = []
+            for _ in range(2):
+                words = with_expected(good, good.random_pattern(rng, flags))
+                good.feed(words)
+                stream.append(words)
+            restart_words = good.config_packet(configs) if restart == "config" else packet(CLEAR)
+            good.feed(restart_words)
+            stream.append(restart_words)
+            if restart == "config":
+                mask = good.mask_packet(x_free_masks(good))
+                good.feed(mask)
+                stream.append(mask)
+            # one wrong expected bit in a slot whose compare is inside the first pattern after the restart
+            cfg = good.geometry.configs[node]
+            slot = rng.randint(cfg.warmup + 2, cfg.warmup + cfg.shifts - 1)
+            stream.append(with_expected(good, good.random_pattern(rng, flags), fail_at=(node, slot)))
+            # the packets go to the pads back to back, with no idle word between them
+            for words in stream:
+                bench.submit(words)
+            status = bench.submit(packet(STATUS, 0, [0] * bench.num_nodes))[0]
+            await bench.quiet()
+            word = status.words[1 + node]
+            assert word >> 31 and (word >> 16) & 0xFFF == 0, f"model: node {node} status {word:08x}"
+            dut._log.info(f"{restart} behind a commit, flags {flags}: node {node} status {word:08x}")
+            bench.submit(packet(CLEAR))
+            await bench.quiet()
+    bench.check_cores()
+    bench.check_timing()
+
+
+def two_step_geometries(num_nodes, rng):
+    """Configs whose last enabled node has a 16-bit slot (two ring steps), with the pattern's bit count
+    ending exactly on a word, or leaving the last slot straddling into the last payload word."""
+    found = []
+    # (residue of the pattern's bit count mod 32, frame of 128 bits or more, where the ring words are the
+    # packet words); residues 1 to 15 leave the 16-bit last slot straddling into the last word
+    wide = num_nodes * 9 >= 128
+    targets = [(0, False), (4, wide), (12, wide), (15, False), (0, wide)]
+    for attempt in range(2000):
+        count = rng.randint(8 if wide and attempt % 2 else 1, num_nodes)
+        widths = [rng.randint(9, 16) for _ in range(count - 1)] + [16]
+        frame = sum(widths)
+        for shifts in range(3, 12):
+            warmup = rng.randint(0, 3)
+            residue = (warmup + shifts) * frame % 32
+            target = (residue, frame >= 128)
+            if target in targets:
+                targets.remove(target)
+                configs = [normal(w, shifts, warmup) for w in widths] + [DISABLED] * (num_nodes - count)
+                found.append((configs, residue))
+                break
+        if not targets:
+            break
+    return found
+
+
+@cocotb.test()
+async def test_two_step_last_slot(dut):
+    """The last slot of a pattern needs two ring steps and ends in the last payload word, and the next
+    PATTERN header comes right behind the trailer: the last shift's stimulus and the next pattern's first
+    shift are both as the model says."""
+    bench = ScanBench(dut)
+    await bench.start()
+    rng = random.Random(12)
+    model = bench.model
+    geometries = two_step_geometries(bench.num_nodes, rng)
+    assert len(geometries) >= 4, f"only {len(geometries)} geometries found"
+    for configs, residue in geometries:
+        geometry = Geometry(configs)
+        last = geometry.enabled[-1]
+        end = geometry.frames * geometry.frame
+        start = end - 16
+        assert start + 16 == end and (end - 1) // 32 == geometry.pattern_words - 1
+        dut._log.info(f"F {geometry.frame}, N {geometry.frames}, last slot of node {last} at bits {start} to "
+                      f"{end - 1}, {'straddling' if start // 32 != (end - 1) // 32 else 'in one word'}")
+        for flags in (0, FLAG_CAPTURE):
+            bench.submit(model.config_packet(configs))
+            bench.submit(model.mask_packet(x_free_masks(model)))
+            for _ in range(3):
+                bench.submit(model.random_pattern(rng, flags))
+            bench.submit(model.flush_packet())
+            await bench.quiet()
+            bench.check_cores()
+    bench.check_timing()
+
+
 @pytest.mark.parametrize("num_nodes", [2, 16])
 def test_scan_basic(num_nodes):
     run_cocotb("test_scan_basic", f"tb_n{num_nodes}", num_nodes=num_nodes)

@@ -5,11 +5,13 @@ import random
 import cocotb
 import pytest
 
-from fr_pads import ScanBench, run_cocotb
+from fr_jtag import SEG_HOST, FrJtag
+from fr_pads import ScanBench, cocotb_tests, run_cocotb, run_known_failure
 from fr_scan_stimulus import compare_configs, random_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    CLEAR, CONFIG, DISABLED, DROP_CFG_REJECT, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE, FLAG_DISCARD,
-    FLUSH, MASK, PATTERN, STATUS, NodeConfig, packet)
+    CLEAR, CONFIG, DISABLED, DROP_CAUSES, DROP_CFG_REJECT, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE,
+    FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, MASK, PATTERN, ST_RESYNC, STATUS, NodeConfig, crc8, header, packet,
+    trailer)
 
 OPCODES = (CONFIG, MASK, PATTERN, FLUSH, STATUS, CLEAR)
 
@@ -246,6 +248,165 @@ async def test_compare_recovery_real_defect(dut):
     await compare_recovery(dut, defect=True)
 
 
+def not_header(rng):
+    """A random word whose low byte is not the CRC-8 of the rest, so a hunt passes over it."""
+    upper = rng.getrandbits(24)
+    return upper << 8 | (crc8(upper) ^ rng.randint(1, 255))
+
+
+def blind_packet(rng, opcode, flags, length):
+    """A packet with a good header and CRC-16 in which no payload word reads as a good header, nor the
+    trailer when there is a payload word to change, so a length drop and a skip by length both resume at
+    the next packet."""
+    payload = [not_header(rng) for _ in range(length)]
+    while True:
+        words = [header(opcode, flags, length)] + payload
+        last = trailer(words)
+        if (last & 0xFF) != crc8(last >> 8) or not payload:
+            return words + [last]
+        payload[-1] = not_header(rng)
+
+
+def host_counters(value):
+    return [(value >> (8 + 8 * cause)) & 0xFF for cause in range(DROP_CAUSES)]
+
+
+@cocotb.test()
+async def test_unconfigured_after_reset(dut):
+    """From reset to the first CONFIG every MASK, PATTERN and FLUSH is dropped and counted once whatever its
+    length, nothing reaches the nodes or the capture sequencer, and the first CONFIG then works.
+
+    The specification checks the length before the unconfigured state but gives no figures for the head
+    before its first CONFIG, so a packet here may count as a length drop (and enter resync) or as skipped
+    while unconfigured. The test takes either, and logs which."""
+    bench = ScanBench(dut)
+    await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
+    rng = random.Random(25)
+    model = bench.model
+    # the largest length goes with PATTERN only, to keep the run short
+    lengths = [0, 1, 2, 3, 4, 5, 7, 8, 31, 32, 33, 255, 256]
+    sent = 0
+    header_indexes = []
+    # the pad model may log a request in the first cycle of the simulation, from random initial state
+    before_requests = len(bench.request_log)
+    for opcode in (MASK, PATTERN, FLUSH):
+        flag_choices = [0, FLAG_CAPTURE, FLAG_DISCARD | FLAG_CAPTURE, FLAG_UNLOAD_ONLY] if opcode == PATTERN else [0]
+        for length in lengths + ([65535] if opcode == PATTERN else []):
+            header_indexes.append(bench._tx_count)
+            bench.submit(blind_packet(rng, opcode, rng.choice(flag_choices), length))
+            sent += 1
+        returned = bench.submit(status_packet(bench))[0]
+        # RESYNC depends on the cause, which is not decided here
+        returned.unknown[-1] |= ST_RESYNC << 16
+        await bench.quiet(timeout=80000)
+        counters = host_counters(await jtag.read_seg(SEG_HOST))
+        dut._log.info(f"after the opcode {opcode} packets: drop counters {counters}, model {model.counters}")
+    assert sum(counters) == sent, f"{sent} packets dropped, counters {counters} sum to {sum(counters)}"
+    assert counters[DROP_LENGTH] + counters[DROP_UNCONFIGURED] == sent, f"drop counters {counters}"
+    requests = bench.request_log[before_requests:]
+    headers = [bench.accepted[i] for i in header_indexes if i < len(bench.accepted)]
+    assert not requests, f"capture requests (cycle, domain, pulses) {requests[:8]} before the first CONFIG; " \
+                         f"blind headers taken at cycles {headers}"
+    bench.check_cores()
+
+    # the first CONFIG after all that
+    configs = random_configs(rng, bench.num_nodes, shifts=16, warmup=2)
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    for _ in range(2):
+        bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.flush_packet())
+    bench.submit(status_packet(bench))
+    await bench.quiet()
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_wrong_length_unconfigured(dut):
+    """The length is checked before the unconfigured and resync states apply: after a dropped CONFIG that
+    would have kept the geometry, and in resync, a MASK, PATTERN or FLUSH of a wrong length is a length
+    drop and a hunt, and one of the right length is skipped and counted by state."""
+    bench = ScanBench(dut)
+    await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
+    rng = random.Random(26)
+    model = bench.model
+    configs = random_configs(rng, bench.num_nodes, shifts=16, warmup=2)
+    await configure(bench, rng, configs)
+    geometry = model.geometry
+    right = {MASK: geometry.mask_words, PATTERN: geometry.pattern_words, FLUSH: geometry.flush_words}
+
+    async def probe(label, longest):
+        for opcode in (MASK, PATTERN, FLUSH):
+            lengths = sorted({right[opcode], right[opcode] + 1, max(0, right[opcode] - 1), 1})
+            if opcode == longest:
+                lengths.append(65535)
+            elif opcode == PATTERN:
+                lengths.append(4096)
+            for length in lengths:
+                bench.submit(blind_packet(rng, opcode, 0, length))
+        bench.submit(status_packet(bench))
+        await bench.quiet(timeout=80000, check=False)
+        counters = host_counters(await jtag.read_seg(SEG_HOST))
+        dut._log.info(f"{label}: drop counters {counters}, model {model.counters}")
+        return counters
+
+    problems = []
+    # unconfigured: a CONFIG with the same words but a bad CRC-16
+    words = model.config_packet(configs)
+    words[-1] ^= 1
+    bench.submit(words)
+    counters = await probe("after a dropped CONFIG", PATTERN)
+    if counters != model.counters:
+        problems.append(f"unconfigured: drop counters {counters}, model {model.counters}")
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet(check=False)
+
+    # resync: a PATTERN with a bad CRC-16
+    words = model.random_pattern(rng, FLAG_CAPTURE)
+    words[2] ^= 1 << 5
+    bench.submit(words)
+    counters = await probe("in resync", None)
+    if counters != model.counters:
+        problems.append(f"resync: drop counters {counters}, model {model.counters}")
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.flush_packet())
+    bench.submit(status_packet(bench))
+    await bench.quiet(check=False)
+    assert not problems, "\n  ".join(problems)
+    bench.check_returned()
+    bench.check_cores()
+    bench.check_timing()
+
+# cocotb tests that fail on the current design, each with its reason; they run as strict expected failures
+KNOWN_FAILURES = {
+    "test_wrong_length_unconfigured": "while unconfigured after a dropped CONFIG the head skips a MASK, PATTERN "
+                                      "or FLUSH of a wrong length by its length instead of dropping it as a "
+                                      "wrong length and hunting",
+}
+
+
+# The head's rules do not depend on the node count, and these long streams run on the small ring only.
+SMALL_RING_ONLY = ("test_unconfigured_after_reset",)
+
+
 @pytest.mark.parametrize("num_nodes", [2, 16])
 def test_scan_errors(num_nodes):
-    run_cocotb("test_scan_errors", f"tb_n{num_nodes}", num_nodes=num_nodes)
+    leave_out = set(KNOWN_FAILURES) | (set(SMALL_RING_ONLY) if num_nodes > 2 else set())
+    run_cocotb("test_scan_errors", f"tb_n{num_nodes}", num_nodes=num_nodes,
+               testcase=cocotb_tests(globals(), leave_out))
+
+
+@pytest.mark.parametrize("num_nodes", [2])
+@pytest.mark.parametrize("case", [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=AssertionError,
+                                                                            reason=reason))
+                                  for name, reason in sorted(KNOWN_FAILURES.items())])
+def test_scan_errors_known(num_nodes, case):
+    run_known_failure("test_scan_errors", f"tb_n{num_nodes}", case, num_nodes=num_nodes)

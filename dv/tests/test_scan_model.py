@@ -7,7 +7,7 @@ import pytest
 
 from model.fr_scan_model import (
     CHAIN_MASK, CHAINS, CLEAR, CONFIG, DISABLED, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_RESYNC,
-    DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, PATTERN, STATUS,
+    DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, MASK, PATTERN, STATUS,
     ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, NodeConfig,
     ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
     encode_rate, header, normal, packet, pad_config_payload, payload_slot, ring_config_payload, ring_config_words,
@@ -296,6 +296,25 @@ def test_head_rules():
     assert model.counters[DROP_PAYLOAD_CRC] == 2
     assert model.feed(packet(CLEAR))[0].status == ST_COMMIT | ST_DROPPED | ST_UNCONFIGURED
     assert model.counters == [0] * 6
+
+
+def test_length_checked_before_state():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    configs = [normal(4, 4), normal(2, 4)]
+    model.feed(model.config_packet(configs))
+    pattern = model.random_pattern(random.Random(3))
+    # a dropped CONFIG keeps the figures: the right length is skipped, a wrong one is a length drop
+    config = model.config_packet(configs)
+    config[-1] ^= 1
+    model.feed(config)
+    assert model.feed(pattern) == [] and model.counters[DROP_UNCONFIGURED] == 1 and not model.resync
+    model.feed(packet(PATTERN, 0, [0] * (len(pattern) - 1)))
+    assert model.counters[DROP_LENGTH] == 1 and model.resync
+    # in resync as well
+    model.feed(model.config_packet(configs))
+    model.feed(packet(MASK, 0, [0] * 5))
+    assert model.counters[DROP_LENGTH] == 2 and model.resync
+    assert model.feed(model.mask_packet([0, 0])) == [] and model.counters[DROP_RESYNC] == 1
 
 
 def test_unconfigured_format_error_and_hunt():

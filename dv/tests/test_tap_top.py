@@ -172,6 +172,48 @@ async def test_refused_while_running(dut):
     finish(problems)
 
 
+MBIST_FIELDS = [
+    ("START", 0, 1), ("INS_WRITE", 5, 1), ("INS_ADDR", 6, 4), ("INS_DATA", 10, 16), ("BG_WRITE", 26, 1),
+    ("BG_INDEX", 27, 3), ("BG_DATA", 30, 32), ("BUSY", 62, 1), ("DONE", 63, 1), ("FAIL", 64, 1),
+    ("REFUSED", 65, 1), ("STEP", 66, 4), ("MEM_FAIL", 70, 16),
+]
+
+
+@cocotb.test()
+async def test_mbist_segment_after_reset(dut):
+    """Every field of the MBIST segment, read before any update after a reset, has its reset value (all
+    zero): after power-up, and after an rst_n that follows writes to instruction 0 and background word 0."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+
+    async def read_all(label):
+        if not jtag.open_mask >> SEG_MBIST & 1:
+            await jtag.open(1 << SEG_MBIST)
+        await jtag.idle(32)
+        # the read writes the reset fields back, so it changes nothing
+        jtag.shadow[SEG_MBIST] = 0
+        value = (await jtag.segnet())[SEG_MBIST]
+        for name, lsb, width in MBIST_FIELDS:
+            if field(value, lsb, width):
+                problems.append(f"{label}: {name} reads {field(value, lsb, width):#x}")
+        return value
+
+    await read_all("after power-up")
+    await jtag.write_fields(SEG_MBIST, [(5, 1, 1), (6, 4, 0), (10, 16, 0x1234)], settle=48)
+    await jtag.write_fields(SEG_MBIST, [(26, 1, 1), (27, 3, 0), (30, 32, 0x89ABCDEF)], settle=48)
+    value = await jtag.read_seg(SEG_MBIST)
+    if (field(value, 10, 16), field(value, 30, 32)) != (0x1234, 0x89ABCDEF):
+        problems.append(f"instruction 0 and background word 0 read {field(value, 10, 16):#x}, "
+                        f"{field(value, 30, 32):#x} after writing them")
+    await jtag.idle(64)
+    await bench.clk_reset()
+    await bench.wait_repair_done()
+    await read_all("after rst_n")
+    finish(problems)
+
+
 def test_tap_top():
     # the default memory list keeps MBIST busy through the refused updates
     run_top(None, seed=2, mem_list=None, module="test_tap_top")
