@@ -594,7 +594,6 @@ class ScanModel:
         self.dropped_since = False
         self.cap_fault_since = False
         self.geometry = Geometry([DISABLED] * self.num_nodes)
-        self.has_figures = False
         self.state = "header"
         self.hunting = False
         self.skip = 0
@@ -649,11 +648,10 @@ class ScanModel:
         if format_error:
             self._bad_length(opcode)
             return
-        # The length is checked against the head's figures before the unconfigured and resync states
-        # apply. From reset to the first good CONFIG the head has no figures, and we skip every MASK,
-        # PATTERN and FLUSH by its length as unconfigured, because the specification gives no figures.
+        # An unconfigured head has no figures, so a MASK, PATTERN or FLUSH is skipped by the length in
+        # its header; in every other state the length is checked before resync applies.
         streamed = opcode in (MASK, PATTERN, FLUSH)
-        if streamed and not self.has_figures:
+        if streamed and not self.configured:
             self.count_drop(DROP_UNCONFIGURED)
             self._skip(fields.length)
             return
@@ -667,10 +665,6 @@ class ScanModel:
         }[opcode]
         if fields.length != expected:
             self._bad_length(opcode)
-            return
-        if streamed and not self.configured:
-            self.count_drop(DROP_UNCONFIGURED)
-            self._skip(fields.length)
             return
         if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
             self.count_drop(DROP_RESYNC)
@@ -768,7 +762,6 @@ class ScanModel:
 
     def _apply_config(self, configs):
         self.geometry = Geometry(configs)
-        self.has_figures = True
         for node in self.nodes:
             node.config = configs[node.index]
             node.prefix = self.geometry.prefix[node.index]

@@ -6,7 +6,7 @@ import cocotb
 import pytest
 
 from fr_jtag import SEG_HOST, FrJtag
-from fr_pads import ScanBench, cocotb_tests, run_cocotb, run_known_failure
+from fr_pads import ScanBench, cocotb_tests, run_cocotb
 from fr_scan_stimulus import compare_configs, random_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
     CLEAR, CONFIG, DISABLED, DROP_CAUSES, DROP_CFG_REJECT, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE,
@@ -326,9 +326,9 @@ async def test_unconfigured_after_reset(dut):
 
 @cocotb.test()
 async def test_wrong_length_unconfigured(dut):
-    """The length is checked before the unconfigured and resync states apply: after a dropped CONFIG that
-    would have kept the geometry, and in resync, a MASK, PATTERN or FLUSH of a wrong length is a length
-    drop and a hunt, and one of the right length is skipped and counted by state."""
+    """After a dropped CONFIG the head is unconfigured and skips a MASK, PATTERN or FLUSH of any length by
+    its header as unconfigured; in resync a wrong length is a length drop and a hunt, and one of the right
+    length is skipped and counted as resync."""
     bench = ScanBench(dut)
     await bench.start()
     jtag = FrJtag(dut)
@@ -385,13 +385,6 @@ async def test_wrong_length_unconfigured(dut):
     bench.check_cores()
     bench.check_timing()
 
-# cocotb tests that fail on the current design, each with its reason; they run as strict expected failures
-KNOWN_FAILURES = {
-    "test_wrong_length_unconfigured": "while unconfigured after a dropped CONFIG the head skips a MASK, PATTERN "
-                                      "or FLUSH of a wrong length by its length instead of dropping it as a "
-                                      "wrong length and hunting",
-}
-
 
 # The head's rules do not depend on the node count, and these long streams run on the small ring only.
 SMALL_RING_ONLY = ("test_unconfigured_after_reset",)
@@ -399,14 +392,6 @@ SMALL_RING_ONLY = ("test_unconfigured_after_reset",)
 
 @pytest.mark.parametrize("num_nodes", [2, 16])
 def test_scan_errors(num_nodes):
-    leave_out = set(KNOWN_FAILURES) | (set(SMALL_RING_ONLY) if num_nodes > 2 else set())
+    leave_out = set(SMALL_RING_ONLY) if num_nodes > 2 else set()
     run_cocotb("test_scan_errors", f"tb_n{num_nodes}", num_nodes=num_nodes,
                testcase=cocotb_tests(globals(), leave_out))
-
-
-@pytest.mark.parametrize("num_nodes", [2])
-@pytest.mark.parametrize("case", [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=AssertionError,
-                                                                            reason=reason))
-                                  for name, reason in sorted(KNOWN_FAILURES.items())])
-def test_scan_errors_known(num_nodes, case):
-    run_known_failure("test_scan_errors", f"tb_n{num_nodes}", case, num_nodes=num_nodes)

@@ -298,20 +298,22 @@ def test_head_rules():
     assert model.counters == [0] * 6
 
 
-def test_length_checked_before_state():
+def test_length_checked_by_state():
     model = ScanModel(num_nodes=2, chain_len=4)
     configs = [normal(4, 4), normal(2, 4)]
     model.feed(model.config_packet(configs))
     pattern = model.random_pattern(random.Random(3))
-    # a dropped CONFIG keeps the figures: the right length is skipped, a wrong one is a length drop
+    # a dropped CONFIG leaves no figures: any length is skipped as unconfigured
     config = model.config_packet(configs)
     config[-1] ^= 1
     model.feed(config)
     assert model.feed(pattern) == [] and model.counters[DROP_UNCONFIGURED] == 1 and not model.resync
     model.feed(packet(PATTERN, 0, [0] * (len(pattern) - 1)))
-    assert model.counters[DROP_LENGTH] == 1 and model.resync
-    # in resync as well
+    assert model.counters[DROP_UNCONFIGURED] == 2 and model.counters[DROP_LENGTH] == 0 and not model.resync
+    # configured, a wrong length is a length drop, and in resync as well
     model.feed(model.config_packet(configs))
+    model.feed(packet(MASK, 0, [0] * 5))
+    assert model.counters[DROP_LENGTH] == 1 and model.resync
     model.feed(packet(MASK, 0, [0] * 5))
     assert model.counters[DROP_LENGTH] == 2 and model.resync
     assert model.feed(model.mask_packet([0, 0])) == [] and model.counters[DROP_RESYNC] == 1
