@@ -1047,6 +1047,199 @@ async def test_fuse_full(dut):
     finish(problems)
 
 
+def watch_pulses(bench):
+    """A list that collects (clk cycle, array bit) at the rise of every program pulse."""
+    dut = bench.dut
+    log = []
+
+    async def monitor():
+        while True:
+            await RisingEdge(dut.otp_prog)
+            log.append((bench.cycle(), int(dut.otp_addr.value) * 32 + int(dut.otp_bit.value)))
+
+    cocotb.start_soon(monitor())
+    return log
+
+
+def cells_through_repair(rng, mem, repair_value):
+    """One to three stuck-at-1 cells at random logical positions, placed where the current repair puts them."""
+    repair = mm.Repair.decode(repair_value)
+    faults = {}
+    for _ in range(rng.randint(1, 3)):
+        row, col, bit = rng.randrange(mem.rows), rng.randrange(mem.cols), rng.randrange(mem.width)
+        faults[(repair.row_map(row, mem.rows)[0], col, repair.phys_col(bit))] = 1
+    return faults
+
+
+def write_read_program():
+    """Write 0 and read it back, which finds stuck-at-1 cells in half the cycles of the solid test."""
+    return [mm.Instruction([mm.W0]), mm.Instruction([mm.R0], last=True)]
+
+
+@cocotb.test()
+async def test_program_fills_during_run(dut):
+    """The array one pass from full: PROGRAM alone fills it exactly while a run started during the pass makes
+    memories below and above the record being programmed REPAIRED. Those keep their changed bits, the next
+    PROGRAM finds the array full, and a RELOAD gives back the programmed repairs."""
+    bench = MemBench(dut)
+    assert len(bench.mems) == 8 and bench.model.row_repair
+    assert mm.REC_SLOTS == 58
+    rng = random.Random(13)
+    # The write programs the step-1 memories and step 0 of the run repairs the others, so whichever of
+    # the records of memories 1, 3 and 5 is being programmed when step 0 ends, repaired memories lie
+    # below it and above it.
+    written = (1, 3, 5, 7)
+    during = (0, 2, 4, 6)
+    first_slot = mm.REC_SLOTS - len(written)
+
+    # earlier passes with one spare column each on memories 0, 6 and 7 fill all but the write's slots
+    array = 0
+    while mm.used_slots(array) < first_slot:
+        members = (0, 6, 7)[:first_slot - mm.used_slots(array)]
+        repairs = [0] * 8
+        for m in members:
+            repairs[m] = mm.Repair(c0v=1, c0=rng.randrange(bench.mems[m].width + 2)).encode()
+        array, _ = mm.program_pass(array, repairs, [int(m in members) for m in range(8)])
+    assert mm.used_slots(array) == first_slot
+
+    await bench.start()
+    bench.watch_chain()
+    bench.watch_steps()
+    jtag = bench.jtag
+    problems = []
+    bench.otp_load(array)
+    bench.model.array = array
+    await reset_and_reload(bench, problems, "preloaded")
+    pulses = watch_pulses(bench)
+    senses = bench.watch_edges(dut.otp_sense)
+    busy_rises = bench.watch_edges(dut.sts_mbist_busy)
+    done_falls = bench.watch_edges(dut.sts_repair_done, rising=False)
+
+    # A long pulse and sense stretch the pass (about 46 cycles a bit), so that step 0 of a run
+    # started right after the write ends while the records of memories 1 to 5 are programmed.
+    await jtag.write_fields(SEG_FUSE, [(2, 8, 40), (10, 4, 15)], settle=24)
+
+    # first run: the repairs that the write will program
+    for m in written:
+        bench.set_faults(m, cells_through_repair(rng, bench.mems[m], bench.model.repairs[m]))
+    await bench.load_program(write_read_program(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "first run: ")
+    problems += await bench.check_image("first run: ")
+    if tuple(m for m in range(8) if bench.model.changed[m]) != written:
+        problems.append(f"model: the first run changes {bench.model.changed}, the scenario wants {written}")
+
+    # defects for the run during the pass
+    for m in during:
+        bench.set_faults(m, cells_through_repair(rng, bench.mems[m], bench.model.repairs[m]))
+
+    # PROGRAM alone, then START in the next scan, which opens only the MBIST segment to be short
+    await jtag.open(1 << SEG_FUSE)
+    mark = len(pulses)
+    sense_mark = len(senses)
+    busy_mark = len(busy_rises)
+    step_mark = len(bench.steps)
+    await jtag.segnet({SEG_FUSE: set_field(jtag.shadow[SEG_FUSE], 0, 1, 1)}, next_open=1 << SEG_MBIST)
+    await jtag.segnet({SEG_MBIST: set_field(jtag.shadow[SEG_MBIST], 0, 1, 1)})
+    # TCK must run on for the update to cross to clk
+    await jtag.idle(24)
+    await wait_level(dut.sts_mbist_busy, 1, 4000, "START during the pass was not taken")
+    await wait_level(dut.sts_mbist_busy, 0, 40000, "the run during the pass never ended")
+    value = await jtag.read_seg(SEG_MBIST)
+    while field(await jtag.read_seg(SEG_FUSE), 14, 1):
+        await clk_time(2000)
+
+    expected_before = bench.model.array
+    bench.model.program()
+    bench.fail_logs = bench.model.run(bench.elements, bench.background)
+    for m in during:
+        if bench.model.status[m] != mm.REPAIRED:
+            problems.append(f"model: memory {m} is {mm.STATUS_NAMES[bench.model.status[m]]} after the run")
+    for m in written:
+        if bench.model.mem_fail[m]:
+            problems.append(f"model: memory {m} fails its retest during the pass")
+
+    # the scenario: START inside the pass, and step 0's results land while one record is programmed
+    new_pulses = pulses[mark:]
+    steps = bench.steps[step_mark:]
+    starts = busy_rises[busy_mark:]
+    slots = sorted({bit // mm.REC_W for _, bit in new_pulses})
+    pass_start = senses[sense_mark] if len(senses) > sense_mark else None
+    if len(starts) != 1 or not new_pulses or pass_start is None or not pass_start < starts[0] < new_pulses[-1][0]:
+        problems.append(f"START at {starts} is not inside the pass (first sense {pass_start}, pulses "
+                        f"{new_pulses[0][0] if new_pulses else None} to {new_pulses[-1][0] if new_pulses else None})")
+    elif len(steps) != 2 or steps[0][1] is None:
+        problems.append(f"{len(steps)} steps seen in the run during the pass")
+    else:
+        step_end = steps[0][1]
+        # the analysis and the image write follow mb_step_end by at most 64 cycles
+        at_end = [bit // mm.REC_W for cycle, bit in new_pulses if cycle <= step_end]
+        after = [bit // mm.REC_W for cycle, bit in new_pulses if cycle > step_end + 64]
+        print(f"pass: first sense {pass_start}, pulses {new_pulses[0][0]} to {new_pulses[-1][0]} in slots {slots}, "
+              f"START {starts[0]}, "
+              f"steps {steps}, slot at the step end {at_end[-1] if at_end else None}, "
+              f"slot 64 cycles later {after[0] if after else None}")
+        for slot in slots:
+            cycles = [cycle for cycle, bit in new_pulses if bit // mm.REC_W == slot]
+            print(f"  slot {slot}: {len(cycles)} pulses, cycles {cycles[0]} to {cycles[-1]}")
+        # the records being programmed while step 0's results land, and the memories on either side of them
+        position = {at_end[-1] if at_end else None, after[0] if after else None}
+        inner = set(range(first_slot, first_slot + len(written) - 1))
+        if not position <= inner:
+            problems.append(f"scenario: step 0 ended at cycle {step_end} with slots {position} being programmed, "
+                            f"not within slots {sorted(inner)}")
+        else:
+            records = [written[slot - first_slot] for slot in sorted(position)]
+            print(f"step 0 results landed during the records of memories {records}: memories "
+                  f"{[m for m in during if m < records[0]]} below and {[m for m in during if m > records[-1]]} above")
+
+    # exactly the write's records, nothing past the last slot and nothing wrapped into used slots
+    outside = [bit for _, bit in new_pulses if not first_slot * mm.REC_W <= bit < mm.REC_SLOTS * mm.REC_W]
+    if outside:
+        problems.append(f"the pass pulsed array bits {outside[:6]} outside slots {first_slot} to {mm.REC_SLOTS - 1}")
+    burns = popcount(bench.model.array) - popcount(expected_before)
+    if len(new_pulses) != burns:
+        problems.append(f"the pass sent {len(new_pulses)} pulses for {burns} bits")
+    if mm.used_slots(bench.model.array) != mm.REC_SLOTS:
+        problems.append("model: the pass does not fill the array")
+    problems += bench.check_mbist(value, "run during the pass: ")
+    problems += await bench.check_image("run during the pass: ")
+    problems += bench.check_chain("run during the pass: ")
+    check_otp(bench, problems, "pass that fills the array")
+    await check_fuse_segment(bench, problems, "pass that fills the array: ")
+
+    # the second PROGRAM finds the array full and burns nothing
+    mark = len(pulses)
+    await bench.program_fuses()
+    bench.model.program()
+    if not bench.model.full:
+        problems.append("model: the second PROGRAM fits")
+    if len(pulses) != mark:
+        problems.append(f"the second PROGRAM sent {len(pulses) - mark} pulses into a full array")
+    check_otp(bench, problems, "second PROGRAM")
+    await check_fuse_segment(bench, problems, "second PROGRAM: ")
+    problems += await bench.check_image("second PROGRAM: ")
+
+    # RELOAD gives back the programmed repairs, and they pass their retest
+    await bench.focus(SEG_FUSE)
+    falls = len(done_falls)
+    await jtag.write_fields(SEG_FUSE, [(1, 1, 1)], settle=24)
+    await clk_time(100)
+    if len(done_falls) != falls + 1:
+        problems.append(f"RELOAD: repair-done fell {len(done_falls) - falls} times")
+    await bench.wait_repair_done()
+    bench.model.reload()
+    problems += await bench.check_image("RELOAD: ")
+    problems += bench.check_chain("RELOAD: ")
+    await check_fuse_segment(bench, problems, "RELOAD: ")
+    await retest(bench, problems, "retest after RELOAD")
+    still = [m for m in written if bench.model.mem_fail[m]]
+    if still:
+        problems.append(f"model: the reloaded repairs of memories {still} fail their retest")
+    problems += check_steps(bench)
+    finish(problems)
+
+
 @cocotb.test()
 async def test_fuse_damaged_records(dut):
     """Flipped skip, pass-start and payload bits and a weak start bit in a two-pass image."""
@@ -1306,7 +1499,7 @@ def test_small_list_shape():
 SMALL_LIST_TESTS = [
     "test_march_c", "test_two_shapes_one_step",
     "test_fuse_program_reload", "test_bad_spare_rows_three_passes", "test_program_with_reload", "test_fuse_full",
-    "test_fuse_damaged_records",
+    "test_program_fills_during_run", "test_fuse_damaged_records",
     "test_clk_reset_mid_run", "test_tap_access_after_clk_reset", "test_tck_reset_mid_run",
 ]
 
@@ -1336,7 +1529,9 @@ def test_mem_reload_only():
 
 # every test above on the default list as well, outside CI (make regression)
 REGRESSION = {
-    "default": [test for test in SMALL_LIST_TESTS if test != "test_two_shapes_one_step"],
+    # the pass timing of test_program_fills_during_run is worked out for the small list
+    "default": [test for test in SMALL_LIST_TESTS
+                if test not in ("test_two_shapes_one_step", "test_program_fills_during_run")],
     "norow": ["test_two_shapes_one_step"],
     "reload": ["test_reload_only_refuses_program"],
 }
