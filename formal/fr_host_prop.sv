@@ -1,6 +1,7 @@
 // Bus head with free pads, ring return, capture side and TCK writes. A
 // PATTERN header may leave on the ring only while the head is configured, and
-// only after a CONFIG has left on the ring with COMMIT on its trailer.
+// only after a CONFIG has left on the ring with COMMIT on its trailer. The head
+// is quiet for a segment update only between packets on the ring.
 module fr_host_prop #(
     parameter NUM_NODES = 2
 ) (
@@ -30,6 +31,7 @@ module fr_host_prop #(
   wire        rh_commit;
   wire [31:0] rh_data;
   wire        host_unconfigured;
+  wire        host_quiet;
 
   fr_host #(
       .NUM_NODES(NUM_NODES)
@@ -55,7 +57,7 @@ module fr_host_prop #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
-      .host_quiet       (),
+      .host_quiet       (host_quiet),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (),
@@ -63,24 +65,34 @@ module fr_host_prop #(
       .host_resync      ()
   );
 
-  // opcode of the packet on the ring, and whether a committed CONFIG has
-  // left since the head was last unconfigured
+  // opcode of the packet on the ring, whether one is open or has ended, and
+  // whether a committed CONFIG has left since the head was last unconfigured
   reg [3:0] ring_opcode;
   reg       config_committed;
+  reg       ring_open;
+  reg       ring_used;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_opcode      <= 4'd0;
       config_committed <= 1'b0;
+      ring_open        <= 1'b0;
+      ring_used        <= 1'b0;
     end else begin
       if (rh_valid && rh_sop) ring_opcode <= rh_data[31:28];
+      if (rh_valid && rh_eop) ring_used <= 1'b1;
+      if (rh_valid && rh_eop) ring_open <= 1'b0;
+      else if (rh_valid && rh_sop) ring_open <= 1'b1;
       if (rh_valid && rh_eop && rh_commit && ring_opcode == FR_OP_CONFIG) config_committed <= 1'b1;
     end
   end
 
   wire pattern_header = rh_valid && rh_sop && rh_data[31:28] == FR_OP_PATTERN;
+  wire ring_inside = (ring_open && !(rh_valid && rh_eop)) || (rh_valid && rh_sop && !rh_eop);
 
   always @* begin
     if (rst_n) cover (pattern_header);
+    if (rst_n) cover (host_quiet && ring_used);
+    if (rst_n && host_quiet) assert (!ring_inside);
     if (rst_n && pattern_header) begin
       assert (!host_unconfigured);
       assert (config_committed);

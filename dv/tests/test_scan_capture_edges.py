@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field, set_field
-from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
+from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, cocotb_tests, run_cocotb, to_int
 from fr_scan_stimulus import x_free_masks
 from model.fr_scan_model import (
     DISABLED, FLAG_CAPTURE, FLAG_DISCARD, PATTERN, ST_CAP_FAULT, STATUS, decode_header, normal, packet, trailer)
@@ -1119,29 +1119,7 @@ async def test_update_mid_capture_pattern_behind_handshake(dut):
     bench.check_timing()
 
 
-# cocotb tests that fail on the current design, each with its reason; they run as strict expected failures
-KNOWN_FAILURES = {
-    "test_update_waits_for_handshake": "with a capture update waiting for an open handshake and no packet in "
-                                       "flight, the head takes the header and payload of the next PATTERN and "
-                                       "stops before its trailer, instead of taking no packet until the update "
-                                       "is applied",
-    "test_update_waits_for_handshake_status": "with a capture update waiting for an open handshake, the head takes "
-                                              "a whole STATUS packet instead of stopping at the packet boundary",
-    "test_update_behind_stream": "with a capture update waiting for an open handshake, the head stops inside the "
-                                 "PATTERN in flight, before its trailer, instead of at the next packet boundary",
-}
-
-
 @pytest.mark.parametrize("num_nodes", [2])
 def test_scan_capture_edges(num_nodes):
     run_cocotb("test_scan_capture_edges", f"tb_n{num_nodes}", num_nodes=num_nodes,
-               testcase=cocotb_tests(globals(), set(KNOWN_FAILURES)))
-
-
-if KNOWN_FAILURES:
-    @pytest.mark.parametrize("num_nodes", [2])
-    @pytest.mark.parametrize("case", [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=AssertionError,
-                                                                                reason=reason))
-                                      for name, reason in sorted(KNOWN_FAILURES.items())])
-    def test_scan_capture_edges_known(num_nodes, case):
-        run_known_failure("test_scan_capture_edges", f"tb_n{num_nodes}", case, num_nodes=num_nodes)
+               testcase=cocotb_tests(globals()))

@@ -14,6 +14,9 @@ module fr_host_chk #(
     input logic cap_start,
     input logic cap_done,
     input logic host_quiet,
+    input logic update_stop,
+    input logic head_starved,
+    input logic queue_empty,
     input logic [63:0] seg_host_rd,
     input logic [3:0] state_q,
     input logic pack_emit,
@@ -177,6 +180,12 @@ module fr_host_chk #(
 
   a_quiet_no_traffic :
   assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !rh_valid && !hold_armed_q);
+
+  // A head left inside a packet with nothing buffered gets words while an
+  // update waits, or the update is never applied.
+  a_update_no_starve :
+  assert property (@(posedge clk) disable iff (!checking)
+      update_stop && head_starved && queue_empty |=> in_ready);
 
   // segment read view
   a_seg_view :

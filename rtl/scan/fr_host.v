@@ -151,6 +151,10 @@ module fr_host (
   wire [FR_WORD_W-1:0] queue_word;
   wire queue_crc_ok;
   wire queue_format_ok;
+  wire queue_empty;
+  wire update_stop;
+  wire head_idle;
+  wire head_starved;
 
   fr_host_in u_in (
       .clk            (clk),
@@ -162,7 +166,11 @@ module fr_host (
       .queue_valid    (queue_valid),
       .queue_word     (queue_word),
       .queue_crc_ok   (queue_crc_ok),
-      .queue_format_ok(queue_format_ok)
+      .queue_format_ok(queue_format_ok),
+      .queue_empty    (queue_empty),
+      .stop_request   (update_stop),
+      .head_idle      (head_idle),
+      .head_starved   (head_starved)
   );
 
   // length check against the geometry
@@ -256,7 +264,9 @@ module fr_host (
   wire packet_is_pattern = (packet_opcode_q == FR_OP_PATTERN);
   wire packet_is_framed = (packet_opcode_q == FR_OP_MASK) || packet_is_pattern ||
       (packet_opcode_q == FR_OP_FLUSH);
-  wire update_stop = host_pending || cap_upd_pending;
+  assign update_stop = host_pending || cap_upd_pending;
+  assign head_idle = (state_q == ST_HEADER) && !word_valid_q;
+  assign head_starved = (state_q != ST_HEADER) && !word_valid_q;
   wire [FR_HDR_LEN_W-1:0] words_left_dec = words_left_q - 1'b1;
   wire words_last = (words_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
   wire crc_match = (crc_q == word_data_q[FR_TRL_CRC_LSB+:FR_TRL_CRC_W]);
@@ -410,11 +420,12 @@ module fr_host (
 
     case (state_q)
       ST_HEADER: begin
-        // Stop at the packet boundary while a segment update waits. A bad
-        // CRC-8 is counted once, not again for every word of the hunt, and a
-        // framed packet is skipped unchecked while unconfigured because there
-        // is no geometry to check its length against.
-        take = word_valid_q && !update_stop;
+        // A bad CRC-8 is counted once, not again for every word of the hunt,
+        // and a framed packet is skipped unchecked while unconfigured because
+        // there is no geometry to check its length against. While a segment
+        // update waits the pads stop at a packet boundary, so every word
+        // already taken still belongs to a packet that is finished here.
+        take = word_valid_q;
         if (take) begin
           if (!word_crc_ok_q) begin
             if (!hunting_q) begin
@@ -564,7 +575,7 @@ module fr_host (
   wire trailer_emit = emit && emit_eop;
   assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
   assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
-  wire host_quiet_int = (state_q == ST_HEADER) && update_stop && !hold_armed_q && inflight_empty;
+  wire host_quiet_int = head_idle && queue_empty && update_stop && !hold_armed_q && inflight_empty;
   wire payload_step = take && (words_left_q != {FR_HDR_LEN_W{1'b0}});
   wire crc_step = (take && (state_q == ST_HEADER)) || payload_step;
 

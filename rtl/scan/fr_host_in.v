@@ -4,6 +4,8 @@
 // head decides on registered flags. Ready is registered and counts the word in
 // the input register, so a full queue never drops a word. The queue shifts
 // towards its head entry, so the head reads a register and no read mux.
+// While a segment update waits, ready also falls at the next packet boundary
+// on the pads, found by following the header lengths of the words taken.
 module fr_host_in (
     clk,
     rst_n,
@@ -14,7 +16,11 @@ module fr_host_in (
     queue_valid,
     queue_word,
     queue_crc_ok,
-    queue_format_ok
+    queue_format_ok,
+    queue_empty,
+    stop_request,
+    head_idle,
+    head_starved
 );
 
   `include "fr_pkt.vh"
@@ -37,6 +43,12 @@ module fr_host_in (
   output wire [FR_WORD_W-1:0] queue_word;
   output wire queue_crc_ok;
   output wire queue_format_ok;
+  output wire queue_empty;
+
+  // update stop
+  input wire stop_request;
+  input wire head_idle;
+  input wire head_starved;
 
   function [FR_HDR_CRC_W-1:0] header_crc;
     input [FR_WORD_W-FR_HDR_LEN_LSB-1:0] bits;
@@ -83,6 +95,18 @@ module fr_host_in (
       ((in_flags & ~FR_FLAGS_PATTERN_MASK) == {FR_HDR_FLAGS_W{1'b0}}) :
       (in_flags == {FR_HDR_FLAGS_W{1'b0}});
   wire in_format_ok = in_opcode_known && in_flags_ok;
+  wire [FR_HDR_LEN_W-1:0] in_length = in_word_q[FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
+
+  // Pad framing, as it stands before the registered word: whether a packet is
+  // open on the pads and how many of its payload words are still due before
+  // the trailer. A word that fails the header checks is framed as a one-word
+  // packet, the way the head hunts through it.
+  reg frame_open_q;
+  reg [FR_HDR_LEN_W-1:0] frame_left_q;
+  wire frame_header_ok = in_crc_ok && in_format_ok;
+  wire frame_length_zero = (in_length == {FR_HDR_LEN_W{1'b0}});
+  wire frame_left_zero = (frame_left_q == {FR_HDR_LEN_W{1'b0}});
+  wire frame_left_one = (frame_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
 
   // queue, entry 0 at the head
   reg [ENTRY_W-1:0] fifo_q[0:IN_DEPTH-1];
@@ -93,6 +117,50 @@ module fr_host_in (
       {{(COUNT_W - 1) {1'b0}}, queue_pop};
   wire [COUNT_W-1:0] fifo_fill = fifo_count_q - {{(COUNT_W - 1) {1'b0}}, queue_pop};
   wire [COUNT_W:0] fifo_used_d = {1'b0, fifo_count_d} + {{COUNT_W{1'b0}}, in_take};
+  wire fifo_empty = (fifo_count_q == {COUNT_W{1'b0}});
+
+  // Words still due after the registered word, as flags. The boundary comes
+  // next when none is due, or when the word taken now is the last one. A header
+  // taken now stops the pads for a cycle until its length is known, which only
+  // happens while an update waits.
+  reg due_none;
+  reg due_one;
+  always @(*) begin
+    if (!in_word_valid_q) begin
+      due_none = !frame_open_q;
+      due_one  = !frame_open_q || frame_left_zero;
+    end else if (!frame_open_q) begin
+      due_none = !frame_header_ok;
+      due_one  = !frame_header_ok || frame_length_zero;
+    end else begin
+      due_none = frame_left_zero;
+      due_one  = frame_left_zero || frame_left_one;
+    end
+  end
+
+  // The head framing can part from the pad framing after a length error, so a
+  // head left inside a packet with nothing buffered takes words regardless.
+  wire boundary_next = in_take ? due_one : due_none;
+  wire buffer_empty = fifo_empty && !in_word_valid_q;
+  wire pad_stop = stop_request && boundary_next && !(head_starved && buffer_empty);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+      frame_left_q <= {FR_HDR_LEN_W{1'b0}};
+    end else if (in_word_valid_q) begin
+      if (!frame_open_q) begin
+        frame_open_q <= frame_header_ok;
+        frame_left_q <= in_length;
+      end else if (frame_left_zero) begin
+        frame_open_q <= 1'b0;
+      end else begin
+        frame_left_q <= frame_left_q - 1'b1;
+      end
+    end else if (buffer_empty && head_idle) begin
+      frame_open_q <= 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +168,7 @@ module fr_host_in (
       in_ready_q   <= 1'b0;
     end else begin
       fifo_count_q <= fifo_count_d;
-      in_ready_q   <= (fifo_used_d < IN_DEPTH);
+      in_ready_q   <= (fifo_used_d < IN_DEPTH) && !pad_stop;
     end
   end
 
@@ -119,5 +187,6 @@ module fr_host_in (
   assign queue_word = fifo_q[0][FR_WORD_W-1:0];
   assign queue_crc_ok = fifo_q[0][FR_WORD_W];
   assign queue_format_ok = fifo_q[0][FR_WORD_W+1];
+  assign queue_empty = buffer_empty;
 
 endmodule
