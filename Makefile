@@ -8,13 +8,20 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-lint: regcheck
-	@for build in $(BUILDS); do \
-	  echo "lint $$build: verilator"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/$$build.f --top-module fr_top || exit 1; \
-	  echo "lint $$build: slang"; \
-	  slang -q -f rtl/$$build.f --top fr_top || exit 1; \
-	done
+# each build is its own target, so make -j lints and elaborates them side by side
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-checkers
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+
+lint: regcheck $(LINT_TARGETS)
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint $*: verilator"
+	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/$*.f --top-module fr_top
+	@echo "lint $*: slang"
+	@slang -q -f rtl/$*.f --top fr_top
+
+lint-checkers:
 	@echo "lint checkers: verilator, slang"
 	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_top
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_top
@@ -22,17 +29,25 @@ lint: regcheck
 regcheck:
 	$(PYTHON) tools/check_regs.py rtl/include/fr_seg.vh sw/fr_regs.h
 
-elab:
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
 	@mkdir -p build
-	@for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  FR_FILELIST=rtl/$$build.f yosys -q -l build/elab_$$build.log -c tools/elab.tcl || exit 1; \
-	done
+	@echo "elab $*"
+	@FR_FILELIST=rtl/$*.f yosys -q -l build/elab_$*.log -c tools/elab.tcl
 
 JOBS ?= $(shell nproc)
 FR_BUILD_DIR ?= $(CURDIR)/build/sim
 export FR_BUILD_DIR
-PYTEST := $(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup
+
+# Verilator's makefiles compile through ccache when it is installed (CI pins it). A mutant's copy of
+# the tree differs in one line, so its build takes nearly every object from the cache.
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export OBJCACHE CCACHE_DIR
+
+# groups in the order dv/conftest.py gives them, longest first
+PYTEST := $(PYTHON) -m pytest -q -rA -n $(JOBS) --dist loadgroup --no-loadscope-reorder
 
 # every run writes line, branch and user coverage to $(FR_BUILD_DIR)/coverage for make coverage
 test:

@@ -1,4 +1,5 @@
 # Test import paths: the models under dv/ and the helpers in dv/tests
+import os
 import sys
 from pathlib import Path
 
@@ -6,14 +7,54 @@ for folder in (Path(__file__).parent, Path(__file__).parent / "tests"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+# Rough seconds of each test group on one worker, build included, from a measured CI run. They only
+# order the groups, longest first, so that no long group starts last; a group missing here counts as
+# short. Groups that share a build with a longer group start after it, so that they find the build
+# done instead of waiting for it on the build lock.
+GROUP_SECONDS = {
+    "tb_n16": 420,
+    "test_coverage_loss": 480,
+    "test_mem_top_test_mem_default_list": 320,
+    "tb_n2": 300,
+    "test_mem_top_test_mem_small_list[test_march_c]": 300,
+    "tb_n16_checks": 260,
+    "test_scan_nocmp": 240,
+    "test_mem_top_test_mem_reload_only": 200,
+    "test_mem_top_test_mem_norow": 185,
+    "test_bira_unit_test_bira_maps[g1-default]": 155,
+    "test_bira_unit_test_bira_maps[g0-norow]": 140,
+    "test_bira_unit_test_bira_maps[g0-default]": 135,
+    "test_mem_model": 130,
+    "tb_nocmp_n16": 130,
+    "test_bira_unit_test_bira_maps[g3-norow]": 115,
+    "test_tap_top": 110,
+    "test_tap_unit": 55,
+    "test_node_unit": 45,
+    "test_scan_model": 25,
+    "test_mem_otp_model": 20,
+}
+MEM_SMALL_LIST_SECONDS = 120
+BIRA_SECONDS = 15
+
+# With four or more workers the 16-node checks run beside the efficiency seeds on the shared build,
+# waiting for it on the build lock, and the coverage-loss top test builds its own copy. With fewer
+# workers that wait or the second build would cost a large part of the machine, so all of them stay
+# in the efficiency group.
+SPLIT_WORKERS = 4
+
 
 def _build_group(item):
     """Tests that share a simulator build run on one worker, one after the other."""
     name = item.path.stem
     param = item.callspec.params if hasattr(item, "callspec") else {}
+    split = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1")) >= SPLIT_WORKERS
     if name in ("test_scan_basic", "test_scan_errors", "test_scan_capture", "test_scan_tap"):
-        return f"tb_n{param['num_nodes']}"
+        nodes = param["num_nodes"]
+        return "tb_n16_checks" if nodes == 16 and split else f"tb_n{nodes}"
     if name == "test_scan_efficiency":
+        return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
+    if item.originalname == "test_coverage_loss_top" and not split:
+        # on few workers it uses the efficiency build instead of compiling its own copy of it
         return "tb_n16"
     if name == "test_bira_unit" and item.name.startswith("test_bira_agreement_group0"):
         return "test_bira_unit_test_bira_group0"
@@ -22,11 +63,27 @@ def _build_group(item):
     return name
 
 
+def _group_seconds(group):
+    if group in GROUP_SECONDS:
+        return GROUP_SECONDS[group]
+    if group.startswith("test_mem_top"):
+        return MEM_SMALL_LIST_SECONDS
+    if group.startswith("test_bira_unit"):
+        return BIRA_SECONDS
+    return 5
+
+
 def pytest_collection_modifyitems(config, items):
     import pytest
 
+    groups = {}
     for item in items:
-        item.add_marker(pytest.mark.xdist_group(_build_group(item)))
+        group = _build_group(item)
+        groups[item.nodeid] = group
+        item.add_marker(pytest.mark.xdist_group(group))
+
+    # longest group first; the sort is stable, so each group keeps its own order
+    items.sort(key=lambda item: -_group_seconds(groups[item.nodeid]))
 
 
 def pytest_configure(config):

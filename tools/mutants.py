@@ -7,8 +7,9 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -18,6 +19,10 @@ UNIT_DIRS = ["rtl/scan", "rtl/mem", "rtl/tap", "rtl/top", "rtl/wrap"]
 SKIP_FILES = {"fr_cg.v", "fr_ram.v", "fr_ram_array.v"}
 COLUMNS = ["id", "kind", "file", "line", "old", "new", "test", "waiver", "known"]
 RUN_TIMEOUT = 1500
+
+# test times of the last make test, to start the longest mutant runs first
+TEST_TIMES = Path(os.environ.get("FR_TEST_TIMES", ROOT / "build/pytest.xml"))
+UNKNOWN_TEST_SECONDS = 60.0
 
 # Fixed operator list, tried in a seeded order; the first that applies is used.
 OPERATORS = [
@@ -162,15 +167,23 @@ def make_copy(row):
     return copy
 
 
+def builds(copy, top):
+    """Lint the mutated tree from one module down (a unit alone takes seconds, the whole top a minute)."""
+    return subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-f", "rtl/fr_top.f", "--top-module", top],
+                          cwd=copy, capture_output=True, text=True)
+
+
 def run_one(row):
     copy = make_copy(row)
     if copy is None:
         return row, "line gone", ""
     if not row["test"]:
         return row, "no test", ""
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/fr_top.f", "--top-module", "fr_top"],
-                          cwd=copy, capture_output=True, text=True)
+    lint = builds(copy, Path(row["file"]).stem)
+    if lint.returncode != 0:
+        # a unit may not elaborate alone on its default parameters, so only the whole top decides
+        lint = builds(copy, "fr_top")
     if lint.returncode != 0:
         return row, "no build", lint.stderr[-400:]
     env = dict(os.environ, FR_BUILD_DIR=str(copy / "build"), FR_COVERAGE="0")
@@ -191,8 +204,96 @@ def run_one(row):
     except (ET.ParseError, FileNotFoundError):
         return row, "no result", result.stdout[-400:]
     if failures:
-        return row, "killed", ""
+        killers = [case.get("name") for case in root.iter("testcase") if case.find("failure") is not None]
+        return row, "killed", "by " + " ".join(killers)
     return row, "error", result.stdout[-400:]
+
+
+def test_seconds():
+    """Seconds of each test in the last junit report, named as the table names tests."""
+    try:
+        root = ET.parse(TEST_TIMES).getroot()
+    except (OSError, ET.ParseError):
+        return {}
+    times = {}
+    for case in root.iter("testcase"):
+        path = case.get("classname", "").replace(".", "/") + ".py"
+        times[f"{path}::{case.get('name')}"] = float(case.get("time", 0))
+    return times
+
+
+def row_seconds(row, times):
+    return sum(times.get(test, UNKNOWN_TEST_SECONDS) for test in row["test"].split())
+
+
+def build_key(row):
+    """Name of the simulator build that a row's tests compile, for the compiler cache."""
+    tests = row["test"].split()
+    if not tests:
+        return row["id"]
+    module, _, name = tests[0].partition("::")
+    nodes = re.search(r"\[(\d+)\]$", name)
+    if "/test_scan_" in module and nodes:
+        return f"tb_n{nodes.group(1)}"
+    if module.endswith("test_bira_unit.py"):
+        return "bira_unit_norow" if "norow" in name else "bira_unit_default"
+    if module.endswith("test_mem_top.py"):
+        return "mem_top_" + name.split("[")[0]
+    return module
+
+
+def run_all(rows, jobs):
+    """Run the rows on jobs threads, longest first.
+
+    The first run of each simulator build compiles it alone; the other rows on that build wait until it
+    has finished, so that they take nearly every object from the compiler cache instead of compiling
+    the same model side by side.
+    """
+    times = test_seconds()
+    pending = sorted(rows, key=lambda row: -row_seconds(row, times))
+    warm, building, results = set(), set(), []
+    ready = threading.Condition()
+    started = time.monotonic()
+
+    def take():
+        with ready:
+            while pending:
+                for row in pending:
+                    key = build_key(row)
+                    if key in warm or key not in building:
+                        pending.remove(row)
+                        building.add(key)
+                        return row, key
+                ready.wait()
+            return None, None
+
+    def worker():
+        while True:
+            row, key = take()
+            if row is None:
+                return
+            begin = time.monotonic()
+            try:
+                result = run_one(row)
+            except Exception as error:  # noqa: BLE001
+                # a crash is the row's outcome, so that no thread dies and leaves the others waiting
+                result = (row, "error", repr(error))
+            with ready:
+                building.discard(key)
+                if result[1] in ("killed", "survived", "time-out"):
+                    warm.add(key)
+                results.append(result)
+                print(f"{row['id']} {result[1]} in {time.monotonic() - begin:.0f} s "
+                      f"({time.monotonic() - started:.0f} s)", flush=True)
+                ready.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    return sorted(results, key=lambda result: order[result[0]["id"]])
 
 
 def run(jobs, only):
@@ -200,8 +301,7 @@ def run(jobs, only):
     if not rows:
         print("no mutants in the table")
         return 1
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+    results = run_all(rows, jobs)
     counts = {}
     bad = 0
     waived = 0

@@ -6,6 +6,7 @@ import os
 import re
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -14,6 +15,18 @@ BUILD = Path(os.environ.get("FR_BUILD_DIR", ROOT / "build" / "sim"))
 # FR_COVERAGE=1 builds with line, branch and user coverage and has every run write its own data file
 COVERAGE = os.environ.get("FR_COVERAGE", "") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# The model's run-time C++ is compiled at -O1, which builds about a fifth faster than Verilator's -Os
+# and runs faster too. The constructors stay at -O0, because -O1 there doubled the build time, and
+# -O0 everywhere ran several times slower. make takes the setting from MAKEFLAGS, which is the one way
+# to override verilated.mk without changing how cocotb calls it.
+CXX_OPT = "-O1"
+CXX_OPT_VARS = f"OPT_FAST={CXX_OPT} OPT_GLOBAL={CXX_OPT}"
+if CXX_OPT_VARS not in os.environ.get("MAKEFLAGS", ""):
+    os.environ["MAKEFLAGS"] = f"{os.environ.get('MAKEFLAGS', '')} {CXX_OPT_VARS}".strip()
+
+# make jobs of one simulator build; pytest already runs several builds side by side
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("FR_BUILD_JOBS", "2"))
 
 # file lists of the four shipped builds
 BUILDS = {
@@ -110,7 +123,8 @@ def build_digest(toplevel, sources, includes, defines, parameters, args):
     """Hash of everything a build reads: its options and the text of its sources and include files."""
     digest = hashlib.sha256(json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in includes],
                                         {k: str(v) for k, v in defines.items()},
-                                        {k: str(v) for k, v in parameters.items()}, args]).encode())
+                                        {k: str(v) for k, v in parameters.items()}, args,
+                                        CXX_OPT_VARS]).encode())
     files = list(sources)
     for folder in includes:
         files += sorted(Path(folder).glob("*"))

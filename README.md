@@ -75,7 +75,7 @@ an IEEE 1149.1 TAP.
 
 The tools are Verilator 5.052, slang, Yosys with slang, SymbiYosys and the
 OpenROAD flow scripts with the ASAP7 platform, as on the `rtl-flow` machine.
-Python packages are pinned in `.ci/run`.
+Python packages and ccache are pinned in `.ci/run`.
 
 | Command | What it does |
 | --- | --- |
@@ -84,7 +84,7 @@ Python packages are pinned in `.ci/run`.
 | `make test` | the cocotb tests on Verilator (`python3 -m pytest dv/tests`), with line, branch and cover-point coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 percent of lines or branches or on an unhit cover point of the verification plan |
 | `make formal` | the SymbiYosys tasks that CI runs (`formal/Makefile`) |
-| `make mutants` | applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test; these are deliberate test bugs, never part of the product |
+| `make mutants` | applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, longest first, stopping at the first failure; these are deliberate test bugs, never part of the product |
 | `make regression` | the memory top tests on the default memory list in all three memory builds; run it before a release and after any change to the MBIST, collar, BIRA or fuse RTL or to the memory list (CI runs them on a small list and one March run on the default list) |
 | `make formal-long` | the two fuse proofs that are not decided yet (see the known issues); outside CI |
 | `make model` | the Murphi packet protocol model (needs `rumur`) |
@@ -92,6 +92,12 @@ Python packages are pinned in `.ci/run`.
 | `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants, and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
 
 The test command is `make test`.
+
+The simulator builds compile through ccache when it is installed, with the cache in `build/ccache`.
+A mutant's copy of the tree differs from the tree in one line, so its build takes nearly every object
+from the cache once the first mutant on the same testbench has built it. The generated C++ is compiled
+at `-O1`, and each build runs `make` with two jobs (`FR_BUILD_JOBS`) because pytest already runs
+`JOBS` tests side by side. `dv/conftest.py` starts the longest test groups first.
 
 ## Measured results
 
