@@ -174,6 +174,10 @@ def builds(copy, top):
                           cwd=copy, capture_output=True, text=True)
 
 
+ENVIRONMENT_ERROR = re.compile(r"\s*(OSError|FileNotFoundError|PermissionError|IsADirectoryError|ImportError|"
+                               r"ModuleNotFoundError|SyntaxError|NameError)\b")
+
+
 def run_one(row):
     copy = make_copy(row)
     if copy is None:
@@ -199,12 +203,15 @@ def run_one(row):
         return row, "survived", ""
     try:
         root = ET.parse(report).getroot()
-        failures = sum(int(s.get("failures", 0)) for s in root.iter("testsuite"))
-        errors = sum(int(s.get("errors", 0)) for s in root.iter("testsuite"))
     except (ET.ParseError, FileNotFoundError):
         return row, "no result", result.stdout[-400:]
-    if failures:
-        killers = [case.get("name") for case in root.iter("testcase") if case.find("failure") is not None]
+    # A failure of the test environment itself (a file, an import, a name) is no kill.
+    killers = []
+    for case in root.iter("testcase"):
+        failure = case.find("failure")
+        if failure is not None and not ENVIRONMENT_ERROR.match(failure.get("message", "")):
+            killers.append(case.get("name"))
+    if killers:
         return row, "killed", "by " + " ".join(killers)
     return row, "error", result.stdout[-400:]
 
