@@ -16,6 +16,7 @@ GROUP_SECONDS = {
     "test_coverage_loss": 480,
     "test_mem_top_test_mem_default_list": 320,
     "tb_n2": 300,
+    "tb_n2_edges": 360,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
     "tb_n16_checks": 260,
     "test_scan_nocmp": 240,
@@ -51,6 +52,9 @@ def _build_group(item):
     if name in ("test_scan_basic", "test_scan_errors", "test_scan_capture", "test_scan_tap"):
         nodes = param["num_nodes"]
         return "tb_n16_checks" if nodes == 16 and split else f"tb_n{nodes}"
+    if name in ("test_scan_capture_edges", "test_scan_updates"):
+        # 2-node build; with many workers they run beside the other 2-node tests on the shared build
+        return "tb_n2_edges" if split else "tb_n2"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
