@@ -178,12 +178,26 @@ ENVIRONMENT_ERROR = re.compile(r"\s*(OSError|FileNotFoundError|PermissionError|I
                                r"ModuleNotFoundError|SyntaxError|NameError)\b")
 
 
+def prove_equivalent(row):
+    """A row whose test column reads "equivalent: COMMAND" is settled by that proof, run in the tree."""
+    command = row["test"].split(":", 1)[1].split()
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "proof time-out", ""
+    if result.returncode == 0:
+        return row, "proved equivalent", ""
+    return row, "proof failed", (result.stdout + result.stderr)[-400:]
+
+
 def run_one(row):
     copy = make_copy(row)
     if copy is None:
         return row, "line gone", ""
     if not row["test"]:
         return row, "no test", ""
+    if row["test"].startswith("equivalent:"):
+        return prove_equivalent(row)
     lint = builds(copy, Path(row["file"]).stem)
     if lint.returncode != 0:
         # a unit may not elaborate alone on its default parameters, so only the whole top decides
@@ -324,7 +338,7 @@ def run(jobs, only):
             # failing test marked as an expected failure; it is never counted as killed.
             known += 1
             note = f" (known issue: {row['known']})"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "proved equivalent"):
             bad += 1
         elif row["known"] or row["waiver"]:
             note = " (killed, so its waiver or known-issue note must go)"
