@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILDS := fr_top fr_top_nocmp fr_top_reload fr_top_norow
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test regression coverage formal formal-long mutants synth model regcheck clean
+.PHONY: all lint elab test regression coverage formal formal-long mutants synth pnr model regcheck clean
 
 all: lint elab test
 
@@ -80,6 +80,10 @@ model:
 
 synth:
 	$(MAKE) -C syn
+
+# unit by unit layout with the OpenROAD flow (needs FLOW_HOME); outside CI, before a release
+pnr:
+	$(MAKE) -C pnr PYTHON=$(PYTHON)
 
 clean:
 	rm -rf build
