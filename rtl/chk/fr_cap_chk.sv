@@ -13,6 +13,8 @@ module fr_cap_chk #(
     input logic [2*NUM_DOMAINS-1:0] cap_pulses,
     input logic [  NUM_DOMAINS-1:0] ack_sync,
     input logic [  NUM_DOMAINS-1:0] dead,
+    input logic [  NUM_DOMAINS-1:0] domain_en_q,
+    input logic [2*NUM_DOMAINS-1:0] pulses_cfg_q,
     input logic [              7:0] settle_q,
     input logic [              7:0] window_q
 );
@@ -121,6 +123,60 @@ module fr_cap_chk #(
   // scan_en rises at least WINDOW cycles after the last acknowledge of the sequence.
   window_before_scan_en :
   assert property (@(posedge clk) disable iff (!checking) scan_en_rose |-> since_ack >= window_min);
+
+  // Window start. Every domain requested at launch has shown its synchronized
+  // acknowledge with its request high or reads dead. With no domain requested
+  // the window starts in the cycle the requests would have risen.
+  logic [NUM_DOMAINS-1:0] live_q;
+  logic [NUM_DOMAINS-1:0] open_q;
+  logic [2*NUM_DOMAINS-1:0] pulses_cfg_prev;
+  logic waiting_q;
+  logic [COUNT_W-1:0] since_start;
+
+  wire due = cap_busy && !scan_en && !waiting_q && (since_fall == settle_min);
+  wire waiting = due || waiting_q;
+  wire [NUM_DOMAINS-1:0] done_now = (cap_req & ack_sync) | dead;
+  wire [NUM_DOMAINS-1:0] open_now = (due ? live_q : open_q) & ~done_now;
+  wire window_start = waiting && (open_now == '0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      open_q <= '0;
+      pulses_cfg_prev <= '0;
+      waiting_q <= 1'b0;
+      since_start <= COUNT_MAX;
+    end else begin
+      live_q <= domain_en_q & ~dead;
+      open_q <= open_now;
+      pulses_cfg_prev <= pulses_cfg_q;
+      waiting_q <= waiting && !window_start;
+      since_start <= window_start ? 9'd1 :
+          (scan_en_rose || since_start == COUNT_MAX) ? COUNT_MAX : since_start + 9'd1;
+    end
+  end
+
+  // scan_en rises exactly WINDOW cycles after the window start. The count stops
+  // there, because a later update can move WINDOW onto a running count.
+  scan_en_at_window_end :
+  assert property (@(posedge clk) disable iff (!checking) scan_en_rose == (since_start == window_min));
+
+  // cap_pulses is taken from the applied PULSES field as the request rises and
+  // changes at no other time, so an update to a dead domain with its request
+  // high waits for its next request.
+  generate
+    for (d = 0; d < NUM_DOMAINS; d = d + 1) begin : g_pulses
+      pulses_from_field :
+      assert property (@(posedge clk) disable iff (!checking)
+          cap_req[d] && !req_q[d] |-> cap_pulses[2*d+:2] == pulses_cfg_prev[2*d+:2]);
+
+      pulses_only_at_request :
+      assert property (@(posedge clk) disable iff (!checking)
+          !(cap_req[d] && !req_q[d]) |-> cap_pulses[2*d+:2] == $past(
+          cap_pulses[2*d+:2]
+      ));
+    end
+  endgenerate
 
   // The release comes exactly SETTLE cycles after scan_en rises.
   release_after_settle :
