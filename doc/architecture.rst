@@ -77,9 +77,13 @@ Clocks
 
 ``clk`` runs at 533 MHz (1,876 ps) and ``tck`` at 50 MHz, asynchronous to each
 other. Every single-bit crossing uses ``fr_sync2`` and every multi-bit one uses
-``fr_hs``, a four-phase handshake whose destination ignores a request that was
-already high when it left reset. The only other crossing is the clock
-controllers' acknowledges, each synchronized in ``fr_cap``.
+``fr_hs``, a four-phase handshake. We reset both halves of ``fr_hs`` from
+either domain's reset, each half through its own reset synchronizer, so a
+request or acknowledge cut by a reset is never left in a synchronizer for the
+other half to act on later. A transfer cut by a reset is simply lost, and the
+TCK side sends the next one once both halves are out of reset. The only other
+crossing is the clock controllers' acknowledges, each synchronized in
+``fr_cap``.
 
 Scan delivery
 -------------
@@ -291,6 +295,17 @@ PATTERN or FLUSH it enters resync and forwards no further ones until a PATTERN
 with the discard-unload flag, so a compare can never be run against chains
 that hold uncaptured stimulus.
 
+The capture round trip sits between the last shift of one pattern and the
+first of the next, so we keep it short. The sequence goes on as soon as every
+clock controller has acknowledged, because a controller pulses before it
+acknowledges. Each request then falls and its acknowledge falls in the
+background, during the window, the settle and the next shifts, and only the
+next request to that domain waits for the fall. The window counts from the
+cycle in which the last synchronized acknowledge is seen. With 16 nodes and
+settle, window and pulse count of 1 the head may send the held shift word 26
+cycles after the trailer, which is about when the next header and six warm-up
+frames have gone out anyway, so the hold costs next to nothing.
+
 Memory test and repair
 ----------------------
 
@@ -300,20 +315,73 @@ and expected data, so the collars keep no address pipeline. Each step's row
 and column ranges are the maxima over its memories, taken separately, and each
 collar clips.
 
-The BIRA engine keeps only the row match and bitmap merge in its one-cycle
-loop. The must-repair rules act one record late: while a record merges, the
-round for it decides on the table as the previous record left it, and the
-decision is registered and applied in the next cycle, masked into every read
-of the table until then. That is why the table has one overflow entry beyond
-its four, and why there is no queue of fails to merge again. Each engine is
-sized by the widest and tallest memories of its own group, and the final
-six-order allocation runs in a few dozen cycles after the step ends.
+The BIRA engine registers each fail record at its input, together with a
+summary of its columns: the lowest, the highest and the count, saturated at
+three. In the next cycle the record merges into the failing-row table while
+the round for it decides on the table as the previous record left it, and the
+decision is applied at the same clock edge. The must-repair rules therefore
+act one record late, which is why the table has one overflow entry beyond its
+four and why there is no queue of fails to merge again.
+
+Each table entry keeps its row, its column bitmap and the same summary as a
+record. The column votes and the search for the lowest voted column read the
+bitmaps, which costs a few gates per column. The row rule, the merge and the
+removal of a column that took a spare column work on the summaries, which
+costs a few comparators per entry, so no logic ever reduces a whole bitmap
+of one entry. The summary is exact up to two columns. An entry with three or
+more always takes a spare row in the next round (or the memory is lost), so
+its count may stay at three after a spare column took one of its columns. A
+bitmap may keep columns that new spare columns cover, and every read masks
+them. The input stage masks a record with the new skips of its own cycle, and
+the round takes the one skip given in between out of the record's summary.
+
+Each engine is sized by the widest and tallest memories of its own group.
+After the last round every entry has at most two columns, so the final
+allocation runs on the summaries, one letter per cycle, and borrows the
+table's comparators to mark the entries that a spare column covers.
+
+The cells of ``fr_bira`` for group 1 (144 columns, 1,024 rows) split as
+below. Each cell is counted once, in the first function in the table whose
+registers it feeds, so shared control such as the row match is counted with
+the bitmaps.
+
+.. list-table:: ``fr_bira`` cells, group 1
+   :header-rows: 1
+
+   * - Function
+     - Cells
+   * - Column votes, skip masks and the two column searches
+     - 2,274
+   * - Entry bitmaps and their update (720 flip-flops)
+     - 1,733
+   * - Input stage: record mask, column summary and register (175 flip-flops)
+     - 725
+   * - Entry rows and summaries, merge, row rule and decision
+     - 1,350
+   * - New spare rows and columns
+     - 201
+   * - Final allocation
+     - 194
+   * - Control, old repair and result
+     - 677
+   * - ``make synth`` total
+     - 7,154
 
 The fuse controller owns the repair image and is the only driver of the repair
-chain. Records are compressed with skip counts; each carries a CRC-16 that
-also covers the memory index it resolves to, so a lost position can only make
-records bad, never apply a repair to the wrong memory, and reload re-finds the
-position by trying the CRC at each candidate index.
+chain. The image and the fuse records keep each memory's whole repair, the bad
+bit of each spare row included, so that a later pass never gives a failed spare
+row to another row. The chain carries only the fields the collar uses, and the
+bad bits stay behind in the image. Records are compressed with skip counts.
+Each carries a CRC-16 that also covers the memory index it resolves to, so a
+lost position can only make records bad, never apply a repair to the wrong
+memory, and reload re-finds the position by trying the CRC at each candidate
+index.
+
+A reload and an MBIST run never share the chain. We drop repair-done as soon
+as a RELOAD write is accepted, also when it waits behind a PROGRAM pass, so no
+run can start until the reload has shifted the chain. A PROGRAM alone leaves
+repair-done high, and a run that starts during the pass shifts the chain only
+between its steps, while the pass waits for the chain to be free.
 
 Budgets
 -------
@@ -336,10 +404,150 @@ Budgets
      - no parallel repair load, no address pipeline, fail reduce at the group
    * - Bus efficiency
      - at least 97 percent, 16 cores, widths 1 to 16, 256 shifts
-     - head forwards the next header and warm-up during drain and capture
+     - head forwards the next header and warm-up during drain and capture,
+       and the capture handshake finishes behind the release
    * - Encoding
      - at least 99 percent of cubes with 2 percent care bits
      - 8 injectors, warm-up of 6 slots
    * - BIRA
      - never optimistic, 99 percent agreement on 2,000 maps
      - exact six-order search, an overflow rule, table overflow the only loss
+   * - BIRA area, group 1
+     - 6,000 cells or fewer
+     - not met (7,154 cells); record and entry summaries replace the reductions
+       over each bitmap, and the bitmaps with their votes and searches still
+       hold about 4,000 cells
+
+Physical design
+---------------
+
+``make pnr`` places and routes the design with the stock OpenROAD flow scripts
+on ASAP7. The whole ``fr_top`` is about 81,000 cells, too large for one layout
+run in reasonable time and memory on our machines, so we lay it out unit by
+unit. Every unit goes through one flow configuration
+(``pnr/config.mk``) and one constraint file (``pnr/fr_unit.sdc``), and starts
+from the netlist that ``make synth`` writes for it, in the same configuration:
+the collar for a 1,024 x 64 memory, ``fr_grp`` and ``fr_bira`` for group 1, and
+``fr_mbist`` and ``fr_fuse`` with the default memory list. ``fr_node`` carries
+its decompressor and compactor. Before the flow starts, a tie cell is placed
+behind every constant and a buffer between any two ports wired straight
+together, as the flow's own synthesis would do. A collar's RAM array stays
+outside the layout as it does in ``make synth``, so its pins are ports of the
+unit. The core of a unit is sized at 40 percent utilization, except the collar
+(8 percent) and the group mux (6 percent), whose port counts (about 650 and
+1,400) set the die perimeter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - ``clk``
+     - 1,876 ps
+   * - ``tck`` (``fr_tap``)
+     - 20 ns, asynchronous to ``clk``
+   * - Input delay, maximum and minimum
+     - 25 and 5 percent of the period of the port's clock
+   * - Output delay, maximum and minimum
+     - 25 and -5 percent of the period
+   * - Input drive and output load
+     - ``BUFx2_ASAP7_75t_R`` and 2 fF
+
+Every port has both delays except the clocks (``clk``, ``tck`` and the clock
+pin of a collar's RAM array, which ``clk`` drives straight through). The TAP
+pins are timed against ``tck`` and every other port against ``clk``. The
+resets are timed like any other input, because ``rst_n`` reaches the units
+from the reset synchronizer in ``fr_top``, so recovery and removal are checked
+as well. The negative minimum output delay makes an output hold for 5 percent
+of the period after the edge, which is what the 5 percent minimum at the
+neighbouring unit's input assumes.
+
+The flow repairs setup and hold at the slow corner (SS, 0.63 V, 100 C) and the
+fast corner (FF, 0.77 V, 25 C). After routing, ``pnr/check.tcl`` reads the
+final database with the parasitics that the flow extracted and fails the unit
+on any unrouted signal net, any violation in the router's DRC report, or
+negative setup or hold slack at either corner. ``make -C pnr summary`` prints
+the table below from those checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, synthesis
+     - Cells, layout
+     - Unrouted nets
+     - Router DRC
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+     - Flow time (min)
+   * - ``fr_coll``
+     - 668
+     - 1,212
+     - 0
+     - 0
+     - 365 / 483
+     - 15 / 9
+     - 46
+   * - ``fr_grp``
+     - 393
+     - 962
+     - 0
+     - 0
+     - 763 / 1,092
+     - 10 / 21
+     - 17
+   * - ``fr_cap``
+     - 1,261
+     - 1,739
+     - 0
+     - 0
+     - 664 / 1,064
+     - 19 / 29
+     - 19
+   * - ``fr_node``
+     - 2,170
+     - 2,692
+     - 0
+     - 0
+     - 370 / 427
+     - 13 / 32
+     - 49
+   * - ``fr_mbist``
+     - 3,188
+     - 4,754
+     - 0
+     - 0
+     - 605 / 901
+     - 27 / 27
+     - 38
+   * - ``fr_fuse``
+     - 4,745
+     - 6,225
+     - 0
+     - 0
+     - 432 / 680
+     - 26 / 37
+     - 67
+
+Layout cells include the port, hold and clock tree buffers and the tie cells.
+The flow times were taken with two cores per flow on a shared machine that was
+heavily loaded. ``fr_tap``, ``fr_host`` and ``fr_bira`` have not been laid out
+yet.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_gate_level.py`` synthesizes ``fr_top`` with two nodes and the
+small memory list of the memory tests by the ``make synth`` recipe, and runs
+the netlist in Icarus with the ASAP7 cell models, inside the testbench of the
+top-level tests. Each RAM array is replaced by the testbench RAM model at its
+RTL path, so the tests reach its fault table by the same name. Every flop
+starts at X. The first test holds both resets and checks, at every ``clk``
+cycle from the first one in reset until 200 cycles after ``sts_repair_done``
+rises, that every control output is known (``in_ready``, ``out_valid``,
+``scan_en``, ``core_shift``, ``cap_req``, ``cap_pulses``, the OTP controls,
+``tdo_en`` and the status pins), and that the outputs the specification fixes
+during reset have those values. The second runs the top-level TAP test
+(IDCODE, BYPASS and SNAPSHOT) on the netlist unchanged. Both run in
+``make pnr`` and ``make regression``, not in CI, because each takes five to
+fifteen minutes. The routed netlists are not simulated.

@@ -288,3 +288,126 @@ reference that acts one record late.
      - low
      - Reworded; the registered compactor and write still fit.
      - ``fr_node_chk``; ``test_scan_basic`` with two-step slots
+   * - C9
+     - A source reset cuts a request that the destination has already
+       sampled, and the source, whose acknowledge synchronizer now reads low,
+       takes the next update at once. The destination then delivers that
+       update twice, or copies the hold register while it is being loaded.
+       After a destination reset, a request raised in its first two edges is
+       acknowledged and never delivered. Found by the ``fr_hs`` reset proof.
+     - high
+     - A reset of either domain clears both halves of ``fr_hs``, each through
+       its own reset synchronizer, and the acknowledge synchronizer reads high
+       in reset, so nothing is taken while either reset is asserted and no
+       cut request or acknowledge is left in a synchronizer. The
+       specification states the crossing rules.
+     - ``make formal``: ``fr_hs.resets`` and ``fr_hs.cover``; ``fr_hs_chk``
+       in every test; ``test_tap_unit``: ``rst_n`` during an update
+   * - C10
+     - PROGRAM and RELOAD in one write. Repair-done stays high while the pass
+       is programmed, so a START is accepted, and the reload that follows the
+       pass clears the image and shifts the repair chain in the middle of a
+       step. Found by the ``fr_fuse`` chain proof.
+     - high
+     - An accepted write with RELOAD drops repair-done in the next cycle, also
+       behind a PROGRAM, until the reload has shifted the chain, so a START is
+       refused for the whole sequence. The specification states it under
+       Programming.
+     - ``make formal``: ``fr_fuse.chain_program_reload``; ``fr_fuse_chk``
+       (``a_run_with_repair``, ``a_reload_drops_done``) in every test
+   * - C11
+     - PROGRAM alone with memories 1, 2 and 5 changed and 55 of the 58 slots
+       used, so the pass fits exactly. A START follows at once, and while
+       the record of memory 1 is burned a step end makes memory 6 REPAIRED
+       and sets its changed bit. The plan does not say whether the pass takes
+       a record for memory 6. If it does, the fit check made at the write is
+       stale and the fourth record goes to slot 58, past bit 4,095, where a
+       7-bit word address can only wrap into slot 0 of a one-time array.
+     - high
+     - The plan now says that a pass takes the memories whose changed bit is
+       set when PROGRAM is accepted, that the fit check counts exactly those,
+       and what a result in the cycle of a record build does. The fuse
+       controller already took a snapshot of the changed bits at the write.
+     - ``test_mem_top``: ``test_program_fills_during_run`` (PROGRAM alone
+       with the array one pass from full, a START during the pass, step ends
+       that change memories above and below the pass position)
+   * - C12
+     - A test polls SNAPSHOT while ``rst_n`` is held low for 200 TCK cycles
+       in the middle of an MBIST run. The crossing takes no snapshot while
+       either reset is asserted, and the ``clk`` reset also clears the TCK
+       half, so every read during the reset, and up to the fifth TCK edge
+       after it, shows either the view from before the reset (MBIST_BUSY 1,
+       REPAIR_DONE 1, CLK_RESET_SEEN 0) or a cleared copy (CLK_RESET_SEEN 0
+       and every capture field 0). The specification says a ``clk`` side
+       change is seen within 9 TCK cycles and that write fields read back
+       their current values, and does not say which view the snapshot holds.
+       With TCK stopped through the reset, the stale view is also the first
+       thing read after TCK restarts.
+     - medium
+     - None yet.
+     - none yet; needs ``test_tap_access_after_clk_reset`` to read SNAPSHOT
+       and the capture segment during a long ``rst_n`` and in the first TCK
+       cycles after it, with TCK running and with TCK stopped
+   * - C13
+     - One Update-DR opens the capture, MBIST and fuse segments. The capture
+       update is taken and ``trst_n`` falls before the MBIST and fuse updates
+       leave the queue. The ``trst_n`` row covers only the update in flight,
+       so whether the two queued updates are dropped with the TCK side or
+       cross after ``trst_n`` rises, as queued updates do after a ``clk``
+       reset, is not given. The INS_WRITE and the new PULSE may or may not
+       take effect, and UPD_COUNT may end anywhere from 0 to 3 higher.
+     - low
+     - None yet.
+     - none yet; needs a ``test_tap_top`` case with ``trst_n`` while updates
+       of one Update-DR are still queued
+   * - C14
+     - Domains 0 and 1 take part. Domain 0 acknowledges at cycle 1 + S + A
+       and domain 1 never does, so it is marked dead at cycle 202 with S, W
+       and p of 1 and TIMEOUT and RELEASE of 100. The window counts from the
+       synchronized acknowledge of the last domain, which puts ``scan_en``
+       high either in the cycle of the dead marking (domain 0's window ran
+       out long before) or W cycles after it. With DOMAIN_EN zero, or every
+       domain dead, no acknowledge exists to count from. The earlier wording
+       (window once every requested domain has finished) fixed one cycle.
+     - low
+     - The window starts in the cycle in which the last requested domain
+       shows its synchronized acknowledge or first reads dead, so a domain
+       that never acknowledges counts as A = TIMEOUT + RELEASE (``scan_en``
+       at cycle 205 here). With no domain requested it starts in cycle 1 + S.
+       The Capture section gives both. The RTL already worked this way.
+     - ``fr_cap_chk`` (``scan_en_at_window_end``) in every test;
+       ``test_scan_capture_edges``: ``test_late_ack_after_dead``; still needs
+       ``test_scan_capture`` cases with DOMAIN_EN zero and with every enabled
+       domain dead
+   * - C15
+     - Domain 1 is dead with its request still high (no acknowledge within
+       TIMEOUT and RELEASE). A capture-segment update that sets its PULSES
+       from 0 to 3 waits only until every domain has finished or is dead, so
+       it applies at the next quiet boundary while ``cap_req[1]`` is high.
+       The port rule keeps ``cap_pulses`` stable while the request is high,
+       and the plan does not say that ``cap_pulses`` is held from the request
+       rather than taken from the field. A controller that accepts the
+       request late would then give four pulses instead of one.
+     - low
+     - ``cap_pulses`` is loaded from PULSES as the request rises and held
+       until the next request, as the RTL already did. The Capture section
+       says so, and that the update reaches ``cap_pulses`` with the next
+       request after a CLEAR.
+     - ``fr_cap_chk`` (``pulses_stable``, ``pulses_from_field``,
+       ``pulses_only_at_request``) in every test; still needs a
+       ``test_scan_capture`` case with a PULSES update to a dead domain whose
+       request is high
+   * - C16
+     - A host-segment CLEAR_COUNTERS arrives after a release while domain 2's
+       acknowledge is still falling. The Capture section applies a host
+       update once the ring is empty and no capture runs, and makes only a
+       capture-segment update wait for the handshakes, while the table of
+       requests that meet makes both wait until no handshake runs. The cycle
+       in which the pads are taken again differs by up to RELEASE cycles
+       between the two.
+     - low
+     - The table now matches the Capture section and the RTL. A host update
+       waits for an empty ring and no capture, and a capture update also
+       waits until every domain has finished its handshake or is dead.
+     - none yet; needs a ``test_scan_capture`` case with a host update during
+       a slow acknowledge fall, checking when ``in_ready`` rises

@@ -37,8 +37,9 @@ Each reset may be applied alone.
        ``rst_n`` is low ``in_ready``, ``out_valid``, ``core_shift``,
        ``cap_req``, ``otp_prog`` and ``otp_sense`` are low and ``scan_en`` is
        high. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
-       in flight is delivered whole or lost, never half applied; the update
-       counter in the top segment tells which.
+       in flight is delivered whole or lost, never half applied, and the update
+       counter in the top segment tells which. Updates still queued on the TCK
+       side wait and cross once ``rst_n`` is high.
    * - ``trst_n`` alone
      - The TAP goes to Test-Logic-Reset, the instruction becomes IDCODE and
        every segment insertion bit closes. ``tdo_en`` is low and no update
@@ -48,6 +49,30 @@ Each reset may be applied alone.
 No port accepts a transfer while the logic behind it is in reset. The first
 ``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
 synchronized reset is released.
+
+Segment updates cross from ``tck`` to ``clk``, and the status snapshot from
+``clk`` to ``tck``, through a four-phase handshake. Its source takes an update
+from the TCK update queue (or the ``clk`` status) and holds it, and its
+destination delivers it as one register write (or one snapshot copy). A reset
+of either domain clears both halves of the handshake at once. Each half leaves
+reset on the second edge of its own clock after both synchronized resets are
+high. Every crossing keeps these rules:
+
+* While either reset is asserted the crossing takes no update and delivers
+  none.
+* Every update taken is delivered at most once, whole, with exactly the bits
+  taken. Nothing is delivered that was not taken.
+* An update with no reset of either domain between its take and its delivery
+  is delivered exactly once and in order. Its delivery comes by the third
+  destination edge after the take, or by the fifth when it is taken before the
+  destination half has left reset.
+* An update in flight when either reset asserts is lost, unless it was already
+  delivered. So after either reset ends, the first update taken is delivered
+  unless a further reset comes first.
+* The source takes its first update on the fifth source edge after both
+  synchronized resets are high. An update queued on the TCK side while ``clk``
+  is in reset therefore crosses after the reset, and one queued while the
+  crossing is busy waits its turn.
 
 Top-level ports
 ---------------
@@ -490,15 +515,17 @@ states besides normal operation, and these rules drive them.
   head sets COMMIT on its trailer only if the CRC-16 matches. A CRC-16 failure
   is counted and, for MASK, PATTERN and FLUSH, enters resync.
 * While unconfigured, every MASK, PATTERN and FLUSH with a good header is
-  skipped by its length and counted. While in resync, the same is done to
+  skipped by the length in its header and counted. The head has no figures
+  then (after a dropped CONFIG the old ones may be stale), so it checks no
+  length of these three opcodes. While in resync, the same is done to
   every MASK and FLUSH and to every PATTERN without the discard-unload flag. A
   PATTERN with the discard-unload flag is forwarded and ends resync, which
   returns if its own CRC-16 fails. STATUS and CLEAR pass in every state.
 
 The head is unconfigured after reset and after a FORCE_UNCONFIGURED write.
 A few orderings are fixed as follows. The length is checked before the
-unconfigured and resync states are applied, so a wrong length is a length drop
-and a hunt in any state. A packet skipped while both unconfigured and in
+resync state is applied, so a wrong length is a length drop and a hunt in
+resync as well. CONFIG, STATUS and CLEAR lengths are checked in every state. A packet skipped while both unconfigured and in
 resync counts as unconfigured. A CONFIG with both a CRC-16 failure and a rule
 violation counts as a payload CRC drop. A hunt counts its bad CRC-8 once, and
 a word with a good CRC-8 found by the hunt is taken as a header with all the
@@ -527,32 +554,91 @@ COMMIT reaches the tail. ``fr_cap`` then:
 1. lowers ``scan_en`` and waits SETTLE cycles;
 2. raises ``cap_req`` with ``cap_pulses`` for every enabled domain that is not
    dead, never while that domain's synchronized acknowledge is high;
-3. waits for each domain's acknowledge, then lowers its request and waits for
-   its acknowledge to fall;
-4. when every requested domain has finished, waits WINDOW cycles, raises
-   ``scan_en``, waits SETTLE cycles and releases the host.
+3. waits until every requested domain has acknowledged or is dead;
+4. waits WINDOW cycles from the start of the window, raises ``scan_en``,
+   waits SETTLE cycles and releases the host.
 
-A SETTLE or WINDOW of 0 acts as 1. A request is raised SETTLE cycles after
-``scan_en`` falls, and the host is released SETTLE cycles after ``scan_en``
-rises. If a domain's acknowledge is still high when its request is due,
-``fr_cap`` waits for it to fall, at most RELEASE cycles, and past that the
-domain is dead. A ``cap_start`` in the cycle of the release starts the next
-sequence at once, and after a ``clk`` reset no request is raised until the
-acknowledge synchronizers show the real acknowledges (two cycles).
+Each domain lowers its request in the cycle after its synchronized acknowledge
+and then waits for the acknowledge to fall. A controller issues all its pulses
+before it acknowledges, so this second half of the handshake runs on its own,
+during the window, the settle and the shifts of the next pattern, and only the
+next request to that domain waits for it.
+
+A SETTLE or WINDOW of 0 acts as 1. With cycle 0 the cycle in which the trailer
+reaches the tail (``cap_start``), S and W the SETTLE and WINDOW values and A
+the cycles from a request rising to its acknowledge rising at the pin, the
+sequence runs as follows when no acknowledge is left high from an earlier
+request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``scan_en`` low
+     - 1
+   * - ``cap_req`` high
+     - 1 + S
+   * - ``cap_ack`` high
+     - 1 + S + A
+   * - synchronized acknowledge seen
+     - 3 + S + A
+   * - ``cap_req`` low
+     - 4 + S + A
+   * - ``scan_en`` high
+     - 3 + S + A + W
+   * - release (the head can take the held word)
+     - 3 + 2S + A + W
+
+The testbench clock controller acknowledges A = 2p + 2 cycles after the
+request for p pulses, so the round trip from the tail to the release is 2S + W
++ 2p + 5 cycles, 10 with S, W and p of 1. The trailer reaches the tail
+NUM_NODES cycles after it leaves the head, so with 16 nodes at these settings
+the head can take the held word 26 cycles after it sent the trailer. It
+forwards the next header and warm-up words meanwhile, and the hold costs only
+the cycles by which the release comes after the held word is reached.
+
+The window starts in the cycle in which the last requested domain either shows
+its synchronized acknowledge or first has its DEAD bit set, whichever is later.
+A domain that never acknowledges is dead from cycle 3 + S + TIMEOUT + RELEASE,
+so it follows the table with A = TIMEOUT + RELEASE. For example, with S, W and
+p of 1 and TIMEOUT and RELEASE of 100, domain 0 acknowledges at cycle 6 and
+domain 1 never does. Domain 1 is dead from cycle 204, ``scan_en`` rises at
+cycle 205 and the release comes at cycle 206.
+When no domain is requested (DOMAIN_EN zero, or every enabled domain dead) the
+window starts in cycle 1 + S, where the requests would have risen, so
+``scan_en`` rises at 1 + S + W and the release comes at 1 + 2S + W.
+
+If a domain's acknowledge is still high when its request is due, ``fr_cap``
+waits for it to fall. The bound is RELEASE cycles from the fall of the
+previous request while that handshake is still completing, and otherwise from
+the cycle the request is due. Past the bound the domain is dead. A ``cap_start`` in the cycle of
+the release starts the next sequence at once, and after a ``clk`` reset no
+request is raised until the acknowledge synchronizers show the real
+acknowledges (two cycles).
 
 A clock controller issues its pulses after it sees the request and then raises
 its acknowledge. When an acknowledge has not risen TIMEOUT cycles after its
 request, ``fr_cap`` sets the TIMEOUT status bit and keeps the request high,
 since the controller may have accepted it and may still pulse. The host stays
 held. If the acknowledge then rises, the handshake completes normally. If the
-acknowledge does not rise within RELEASE cycles of the timeout, or does not
-fall within RELEASE cycles of the request falling, the domain is marked dead
-and the sequence goes on without it. A dead domain whose request is still high
-keeps it high until its acknowledge rises, and only then lowers it. A dead
-domain gets no further
-requests until a capture-segment CLEAR, which takes effect once its request
-and acknowledge are both low. A timeout or a new dead domain sets CAP_FAULT in
-the next returned trailer.
+acknowledge does not rise within RELEASE cycles of the timeout, the domain is
+marked dead and the sequence goes on without it. If it does not fall within
+RELEASE cycles of the request falling, which is usually after the release, the
+domain is marked dead then. A dead domain whose request is still high keeps it
+high until its acknowledge rises, and only then lowers it. A dead domain gets
+no further requests until a capture-segment CLEAR, which takes effect once its
+request and acknowledge are both low. A timeout or a new dead domain sets
+CAP_FAULT in the next returned trailer after the release, or after the event
+when it comes after the release. A TCK update of the capture segment also
+waits until every domain has finished its handshake or is dead, and a
+host-segment update does not wait for the handshakes.
+
+Each domain's ``cap_pulses`` is loaded from its PULSES field in the cycle its
+request rises and changes at no other time. A capture-segment update can be
+applied while a dead domain still holds its request high, and the new PULSES
+value then reaches that domain's ``cap_pulses`` with its next request, after a
+CLEAR.
 
 While the capture runs the head keeps forwarding: the rest of the packet
 stream, MASK, STATUS and CLEAR packets, and the start of the next PATTERN. It
@@ -564,13 +650,29 @@ TCK updates of the host and capture segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An update of the host or capture segment is applied only while the scan path
-is quiet. The unit holds the update and shows PENDING, the head stops taking
-packets at the next packet boundary, waits until the ring is empty and no
-capture runs, applies the update and resumes. A second update to the same
-segment before it is applied replaces the first. An update that sets no action
-bit and leaves every field at its current value is ignored and leaves a
-pending update in place, so a read-back scan never undoes a pending change. A
-capture-segment CLEAR also applies the field values sent with it.
+is quiet. The unit holds the update and shows PENDING, and the head stops
+taking packets at the next packet boundary on the pads. It takes the rest of
+the packet whose header the pads have already given, lowers ``in_ready`` after
+that packet's trailer and takes no word of the next packet until the update is
+applied. It then waits until the ring is empty and no capture runs, applies the
+update and resumes. A capture-segment update also waits for every domain to
+finish its handshake or go dead, as described under Capture. For example, with
+a 5-word PATTERN streaming and an update arriving while its second word is on
+the pads, the pads take words 3 to 5 and then hold the next header.
+
+Boundaries on the pads are found from the header lengths. A word that fails
+the header CRC-8 or the opcode and flags check counts as a packet of one word,
+as it does in the head's hunt. A header taken in the cycle an update arrives
+starts a packet in flight, which is taken whole. After a length error the head
+can hunt inside what the pads count as a packet, and a head left inside a
+packet with no word buffered takes further words until it reaches a boundary of
+its own, so an update is never applied inside a packet.
+
+A second update to the same segment before it is applied replaces the first.
+An update that sets no action bit and leaves every field at its current value
+is ignored and leaves a pending update in place, so a read-back scan never
+undoes a pending change. A capture-segment CLEAR also applies the field values
+sent with it.
 
 Bus efficiency
 ~~~~~~~~~~~~~~
@@ -885,10 +987,12 @@ repair unchanged.
 
 The engine raises ``br_done`` for one cycle with the status, repair and changed
 bit at most 64 cycles after ``mb_step_end``, and before the next
-``mb_step_start``. Each round after the last record takes one cycle (at most
-five rounds). The engine then lists the remaining columns in one cycle per
-column plus one (at most nine), runs the final allocation in one cycle per
-letter plus one per order (at most 31) and builds the result in 3 cycles.
+``mb_step_start``. A record is registered before its round, so the round of
+the record of ``mb_step_end`` runs in the cycle after it, and the rounds with
+no record follow one per cycle, the last of them at most 5 cycles after
+``mb_step_end``. The final allocation then takes one cycle per letter plus one
+per order (at most 30 cycles), and ``br_done`` comes 3 cycles after the last
+order, so at most 38 cycles after ``mb_step_end``.
 
 As an example, take a fresh memory whose map has column 5 failing in rows 10
 and 11, column 9 failing in rows 20 and 21, and one cell in row 30, column 2,
@@ -943,7 +1047,9 @@ Reload
 After reset, and on a RELOAD write, the fuse controller senses the whole
 array, clears the image (no repair, no changed bit, no flag, status untested),
 applies the records in slot order and then shifts the repair chain and raises
-``sts_repair_done``. Each record is applied as follows:
+``sts_repair_done``. An accepted write with RELOAD, alone or with PROGRAM,
+drops ``sts_repair_done`` in the next cycle, and it stays low until the reload
+has shifted the chain. Each record is applied as follows:
 
 * A record with a good header and a known position resolves to its index, and
   a good CRC-16 there sets that memory's repair and clears its flag. A bad
@@ -973,19 +1079,27 @@ the resolved index, a wrong position gives a bad record, never a wrong repair.
 Programming
 ~~~~~~~~~~~
 
-A PROGRAM write appends one record for every memory whose changed bit is set,
-in index order, after the last non-blank slot, as one pass. If they do not all
-fit it programs nothing and sets FULL. For each bit to be set it senses the
+A PROGRAM write appends one record for every memory whose changed bit is set
+in the cycle the write is accepted, in index order, after the last non-blank
+slot, as one pass. If they do not all fit it programs nothing and sets FULL.
+The fit check counts exactly these memories, and a memory whose changed bit
+is set later in the pass waits for the next PROGRAM. For each bit to be set it senses the
 word and pulses only bits that read 0, so a burned bit is never pulsed again.
 Then it reads the new records back and checks their start bits, header checks
 and CRCs against the expected indexes; a mismatch sets PROG_ERR. A memory's
 changed bit is cleared when its record is built, so a REPAIRED result that
-arrives during the pass sets it again. PROGRAM is refused while the fuse
-controller or MBIST is busy, and in the reload-only build. REPAIR_DONE stays
-high during PROGRAM, so MBIST can start while a pass is programmed, and it
-drops during a RELOAD. PROGRAM and RELOAD in one write program the pass and
-then reload. A SENSE below 2 acts as 2, and a PULSE of 0 burns nothing, so its
-read-back sets PROG_ERR.
+arrives during the pass sets it again. When the result and the building of
+that memory's record fall in one cycle, the record holds the repair from
+before the result and the changed bit stays set. PROGRAM is refused while the fuse
+controller or MBIST is busy, and in the reload-only build. A PROGRAM alone
+keeps REPAIR_DONE high, so MBIST can start while the pass is programmed, and
+the step ends of that run still shift the chain. PROGRAM and RELOAD in one
+write program the pass and then reload, and REPAIR_DONE is low from the cycle
+after the write until the reload ends, so a START is refused for the whole
+sequence. The repair chain therefore has one owner at a time and never shifts
+inside an MBIST step: the reload shifts it only while no run can start, and a
+run shifts it only between its steps. A SENSE below 2 acts as 2, and a PULSE
+of 0 burns nothing, so its read-back sets PROG_ERR.
 
 OTP interface
 ~~~~~~~~~~~~~
@@ -1194,7 +1308,7 @@ above.
    * - 39:28
      - RELEASE
      - 100
-     - second bound in cycles
+     - bound in cycles on a late acknowledge and on an acknowledge falling
    * - 43:40
      - DOMAIN_EN
      - all
@@ -1214,7 +1328,7 @@ above.
    * - 60, 61, 62
      - TIMEOUT, PENDING, BUSY
      - read
-     - sticky timeout, update waiting, sequence running
+     - sticky timeout, update waiting, sequence running (until the release)
 
 .. list-table:: MBIST segment
    :header-rows: 1
@@ -1348,7 +1462,13 @@ Requests that meet
    * - Two host or two capture updates before the first is applied
      - The later replaces the earlier.
    * - Host or capture update while a packet or capture is in flight
-     - Deferred to the next quiet packet boundary.
+     - Deferred. The packet in flight at the pads is taken whole, the next one
+       waits, and the update is applied once the ring is empty and no capture
+       runs. A capture update also waits until every domain has finished its
+       handshake or is dead, and a host update does not. With both pending,
+       the pads are taken again once both are applied.
+   * - Host or capture update arriving in the cycle the pads give a header
+     - That packet is in flight and is taken whole before the update.
    * - MBIST or fuse update while that unit or MBIST runs
      - Refused, REFUSED set.
    * - START before ``sts_repair_done``

@@ -50,11 +50,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs the tasks that CI runs in ``formal/Makefile`` and fails
-unless each one ends as expected: PASS, or FAIL for the two tasks kept as
-expected failures of known faults. A task that runs out of time or returns
-UNKNOWN fails the target. ``make formal-long`` runs the two fuse tasks that
-have not been decided yet, outside CI. The work folders are under
-``build/formal``.
+unless every task passes. A task that runs out of time or returns UNKNOWN
+fails the target. ``make formal-long`` runs the fuse cover task, which takes
+about 10 minutes, outside CI. The work folders are under ``build/formal``.
+Times below were taken on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -65,18 +64,27 @@ have not been decided yet, outside CI. The work folders are under
      - Bound
      - Result and time
    * - ``fr_hs.prove``
-     - every accepted update is delivered once, in order, with its own data,
-       within 4 destination edges after the first source edge that follows
-       the accept; both clocks free
+     - nothing accepted or delivered while a reset is low; every accepted
+       update delivered at most once, with its own data, and nothing
+       delivered that was not accepted; one update in flight; with no reset
+       between accept and delivery it is delivered by the third destination
+       edge (the fifth when accepted before the destination half leaves
+       reset); the first accept on the fifth source edge after both resets
+       rise; both clocks free
      - abc pdr
      - unbounded
-     - PASS, 29 s
+     - PASS, 3 to 16 s
    * - ``fr_hs.resets``
-     - the same with a reset of either side at any time: an update may be
-       lost but is never delivered twice or with other data
+     - the same with either reset changing in any step, clock edges included
      - abc pdr
      - unbounded
-     - FAIL, kept as an expected failure (see below)
+     - PASS, 4 to 19 s
+   * - ``fr_hs.cover``
+     - a delivery after each reset alone, and each of the bounds above
+       reached exactly
+     - smtbmc boolector
+     - 40 steps
+     - all six reached by step 21, 4 to 14 s
    * - ``fr_host.prove``
      - a PATTERN header on the ring only while the head is configured, and
        only after a CONFIG left on the ring with COMMIT; pads, ring return,
@@ -88,32 +96,31 @@ have not been decided yet, outside CI. The work folders are under
      - a PATTERN header reaches the ring, so the proof above is not vacuous
      - smtbmc boolector
      - 60 steps
-     - reached at step 57, 8 min
+     - both cover points reached (steps 15 and 57), about 7 min
    * - ``fr_fuse.otp``
      - no program pulse on a fuse bit while it is burned
-     - abc pdr
-     - unbounded
-     - undecided, stopped by its 900 s limit; run by ``make formal-long``
-       outside CI until it can be decided
+     - smtbmc yices, k-induction
+     - unbounded, induction depth 6
+     - PASS, about 5 s
    * - ``fr_fuse.chain``
      - the repair chain shifts only while ``repair_done`` is low, or while
        MBIST runs between the last BIRA result of a step and the step-done
-       strobe; no PROGRAM with RELOAD in one write
+       strobe, and a run never sees ``repair_done`` low; no PROGRAM with
+       RELOAD in one write
      - abc pdr
      - unbounded
-     - PASS, 3 min
+     - PASS, 70 s
    * - ``fr_fuse.chain_program_reload``
      - the same with PROGRAM and RELOAD in one write allowed
      - abc pdr
      - unbounded
-     - FAIL at step 204, 7 min, kept as an expected failure (see below)
+     - PASS, 102 s
    * - ``fr_fuse.cover``
      - a program pulse and a chain shift during a run are reachable
-     - smtbmc boolector
-     - 250 steps
-     - chain shift during a run reached at step 113; program pulse not
-       reached by step 150 when the 900 s limit stopped it; run by
-       ``make formal-long`` outside CI
+     - smtbmc yices
+     - 220 steps
+     - chain shift during a run reached at step 200, program pulse at step
+       214, 8.5 min; run by ``make formal-long`` outside CI
    * - ``fr_node_ring.cover``
      - a packet with slots in all three nodes reaches the ring output, and a
        straddling second slot completes in the last node
@@ -125,6 +132,11 @@ have not been decided yet, outside CI. The work folders are under
      - abc bmc3
      - 13 cycles
      - PASS, 2.6 min; a 20-cycle run outside CI also passed, 22.5 min
+   * - ``fr_node_ring.prove``
+     - the same slot invariant for every stream of packets and idle cycles
+     - smtbmc yices, k-induction
+     - unbounded, induction depth 2
+     - PASS, 15 s
 
 The slot invariant
 ~~~~~~~~~~~~~~~~~~
@@ -158,34 +170,49 @@ stimulus when no node owns it. Because p is free, these cover every bit of
 every word, so each stimulus bit lands in exactly one slot bit of one node and
 each written-back bit in its own slot.
 
-The bound that ``make formal`` runs is 13 cycles. One cycle is reset, the
+The ``bmc`` task runs to 13 cycles. One cycle is reset, the
 longest packet of these sizes is 8 words (header, 6 payload words with N 2 and
 S 12, trailer), and the ring adds 3 register stages, so 13 cycles take a whole
 pattern through all three nodes and the ring output, with idle cycles wherever
 the packets are shorter. A bound of 20 cycles, run once outside CI, takes two
 such packets back to back and so also the state one pattern leaves for the
-next. Longer streams are checked by ``fr_node_ring_chk`` in simulation, which
-runs the same properties on every ring word of every test. An unbounded
-engine (abc pdr) did not finish on this harness within 20 minutes.
+next.
+
+The ``prove`` task takes the same properties to streams of any length by
+k-induction at depth 2 (smtbmc with yices, about 15 s on one core). Induction
+only closes when the harness says what the node registers hold between words,
+so the property file adds invariants that only this task compiles (the macro
+``FR_NODE_RING_INDUCTION``). From the payload words counted at a node's input
+and the geometry they give the number of slots started and done, and from
+these ``index_q``, ``live_q`` and ``straddle_q``, the skip count and bit offset
+of the next slot, and the held offset of a straddling slot. Others tie the held
+top bits and held write-back bits to the tracked bit, and match the word counts
+on both sides of the source and of each register stage. The invariants are
+assertions, proved together with the slot invariant, and the task adds no
+assumption to the harness.
+
+We checked that the proof can fail by planting one-line faults in a copy of
+``fr_node_ring.v``: the stride carry ignored in the skip count, a slot that
+ends on a word boundary taken as straddling, the last-slot test one index
+late, the held bits taken one bit low, and the write-back rotated by the held
+offset. On each of them the induction step fails, so the ``prove`` task ends
+UNKNOWN and ``make formal`` fails, and the ``bmc`` task gives a trace within 4
+cycles. Leaving ``live_q`` set at a trailer still proves, because every slot
+of a packet completes before its trailer. At full size the same properties are
+checked by ``fr_node_ring_chk`` on every ring word of every test.
 
 The handshake crossing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``formal/fr_hs_prop.sv`` drives ``fr_hs`` with both clocks as free inputs
-under a global step (``multiclock on``). Both resets are applied at the
-start. The source offers nothing before the destination's second edge after
-reset, because the destination ignores a request that it finds high when it
-leaves reset, and a reset never changes in the same step as its clock's
-rising edge.
-
-The ``resets`` task fails. Its trace shows two faults of the wrapper when
-the clocks run at similar rates. A source reset that cuts a request which the
-destination has already sampled, followed by a new update, makes the
-destination see two request pulses and deliver the new update twice. When the
-destination samples a cut request late, it delivers the source's hold
-register, which the source had meanwhile loaded from ``src_data`` while it
-waited for the old acknowledge, so it delivers data that was never accepted.
-The task stays in the list with ``expect fail`` until the wrapper is changed.
+``formal/fr_hs_prop.sv`` drives ``fr_hs`` (``WIDTH`` 4, read by slang) with
+both clocks and both resets as free inputs under the global clock (the harness
+itself is read with ``read_verilog -formal`` to get ``$global_clock``). The
+source offers updates freely, with no assumption on ``src_valid``. The
+``prove`` task applies both resets only at the start, and the ``resets`` task
+lets either reset change in any step, clock edges included. The old wrapper
+fails the new harness at step 12 with a double delivery, and five one-line
+faults planted in copies of the new one each fail it. Lowering any of the
+edge bounds by one also fails, so the bounds are tight.
 
 Fuse controller
 ~~~~~~~~~~~~~~~
@@ -201,18 +228,142 @@ that MBIST starts only with ``repair_done`` high and not within three cycles
 of a fuse segment write (segment updates reach the units one at a time), each
 group reports once per step, and a run ends only between steps.
 
-The ``chain_program_reload`` task fails, and its trace shows a real case. A
-PROGRAM with RELOAD in one write keeps ``repair_done`` high while the pass is
-programmed, so a START is accepted, and the reload that follows the pass then
-drops ``repair_done`` and shifts the repair chain while a step is testing. The
-specification allows both halves (MBIST may start while a pass is programmed,
-and PROGRAM with RELOAD reloads after the pass) but does not say what happens
-when they meet. The ``chain`` task proves the rule for every other write.
+Before the RELOAD rule of the specification was written, the
+``chain_program_reload`` task failed with a real case: a PROGRAM with RELOAD in
+one write kept ``repair_done`` high while the pass was programmed, so a START
+was accepted and the reload then shifted the repair chain during a step. With
+``repair_done`` dropped at the write, the task passes, and with that line
+removed it fails again at step 116.
 
-The ``otp`` task did not finish. The rule is still checked in every test by
-``a_pulse_reads_zero`` in ``fr_fuse_chk``, which is stronger: every pulse must
-follow a sense of its word that read the bit as 0, with no pulse of that bit
-since.
+The ``otp`` task closes by k-induction because the harness adds invariants
+on the OTP sequencer state and on the sensed word against the tracked fuse bit,
+each proved with the rule. Forcing every bit to be pulsed makes it fail. In
+simulation the rule is also checked by ``a_pulse_reads_zero`` in
+``fr_fuse_chk``: every pulse must follow a sense of its word that read the bit
+as 0, with no pulse of that bit since.
+
+Memory test and repair
+----------------------
+
+The memory top tests in ``dv/tests/test_mem_top.py`` drive ``fr_tb`` through
+the TAP and inject stuck-at cells into the RAM models, spare rows and spare IO
+bits included. After every run, PROGRAM and reload they compare the MBIST
+segment, the BIRA segment of every memory (status, repair with its bad bits,
+changed and flag bits), the bits the repair chain shifts, the OTP words and the
+fuse segment with the model. CI runs them on a small memory list with the
+structure of the default one (two steps per group, both read latencies, 144-bit
+and 8-bit words), where a March C- run takes 3,200 cycles. ``make regression``
+runs them on the default list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_march_c``
+     - March C- with a different defect kind on every memory, then a
+       column-fast retest with another background
+   * - ``test_two_shapes_one_step``
+     - two memories of different shapes in one step, defects in the far rows
+       and columns of each
+   * - ``test_fuse_program_reload``
+     - PROGRAM, reload after reset and retest, then a second pass whose new
+       fail is on a used spare row
+   * - ``test_bad_spare_rows_three_passes``
+     - three passes with PROGRAM after each and a reload at the end. Row 5
+       takes spare row 0, spare row 0 fails and row 5 moves to spare row 1,
+       then row 9 fails in one bit and must take a column. A second memory has
+       both spare rows in use and each fails in a later pass, and a third
+       starts from a record with spare row 1 bad. Every retest passes, and the
+       repair chain never shifts inside a step
+   * - ``test_program_with_reload``
+     - a START sent once a PROGRAM alone has begun runs, and its step ends
+       shift the chain. Then PROGRAM and RELOAD in one write, with STARTs sent
+       back to back both while the pass is programmed and while the array is
+       reloaded: every one is refused, repair-done is low from before the
+       first OTP operation until after the last, and a START after it runs.
+       START in the same scan as PROGRAM and RELOAD runs, because the MBIST
+       segment crosses first, and the fuse update is refused
+   * - ``test_random_two_passes``
+     - random defects on every memory in two passes (seeds 1 and 2), the
+       second also on the spare rows and replacement columns in use, with a
+       random March program, PROGRAM after each pass, reload and retest
+   * - ``test_fuse_full``
+     - 55 of the 58 slots preloaded, a pass of four records sets FULL and
+       burns nothing, a pass of three fills the array, and the full array
+       reloads
+   * - ``test_fuse_damaged_records``
+     - flipped skip, pass-start and payload bits and a weak start bit in a
+       two-pass image
+   * - ``test_clk_reset_mid_run``, ``test_tck_reset_mid_run``,
+       ``test_tap_access_after_clk_reset``
+     - each reset alone during a run, and accesses in the first cycles after
+       it
+   * - ``test_reload_only_refuses_program``
+     - in the reload-only build a PROGRAM is refused and burns nothing
+
+The BIRA engine also has a bench of its own (``test_bira_unit.py``), which
+plays random repair maps and directed cases on all four engines at once. The
+maps and cases are described in the Random repair maps document.
+
+Scan delivery, TAP and resets
+-----------------------------
+
+The scan top tests (``test_scan_*.py``) queue packets in the pad model of
+``fr_tb`` and compare every returned word, the chain contents and shift count
+of every core, and the drop counters read through the TAP with the model. The
+pad model checks the reset rules of the pads in every cycle, and the core and
+clock-controller models check shift spacing and the four-phase handshake.
+Most modules run with 2 and with 16 nodes. The cases below are the ones that
+need a particular order or timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_capture_settle_window``
+     - SETTLE and WINDOW of 0, 1 and up to 12 with different pulse counts per
+       domain. Each request rises SETTLE cycles after ``scan_en`` falls and
+       falls 3 cycles after its acknowledge rises, ``scan_en`` rises WINDOW + 2
+       cycles after the last acknowledge rises, every pulse comes while
+       ``scan_en`` is low, and the next shift comes SETTLE cycles after
+       ``scan_en`` rises plus a fixed ring delay
+   * - ``test_restart_behind_commit``
+     - a CONFIG or a CLEAR directly behind the trailer of a committed compare
+       PATTERN, with and without capture; the first fail after it reports
+       pattern 0
+   * - ``test_two_step_last_slot``
+     - a last slot of 16 stimulus bits ending in the last payload word, in one
+       word or straddling, with the next PATTERN header directly behind the
+       trailer, in frames below and above 128 bits
+   * - ``test_unconfigured_after_reset``
+     - MASK, PATTERN and FLUSH of lengths 0 to 256, and a PATTERN of 65,535,
+       before the first CONFIG. Each is counted once, nothing reaches a node
+       or the capture sequencer, and the first CONFIG then works. An
+       unconfigured head has no figures, so each is counted as unconfigured
+   * - ``test_wrong_length_unconfigured``
+     - after a dropped CONFIG any length is skipped as unconfigured, and in
+       resync a wrong length is a length drop and a hunt
+   * - ``test_top_pending``
+     - the top segment's PENDING with only a host update, only a capture
+       update, both and neither held back by a packet still coming in
+   * - ``test_trst_mid_update``, ``test_clk_reset_mid_update``
+     - ``trst_n`` or ``rst_n`` at 20 or 15 points from before Update-DR of an
+       MBIST segment write to after its crossing, in mid-traffic. UPD_COUNT
+       says whether the write arrived, and the instruction store, background
+       and address fields must then hold all of it or none of it. A DR scan
+       from the first TCK edge after ``trst_n`` reads IDCODE, and a STATUS
+       offered from the first cycle after ``rst_n`` is taken when ``in_ready``
+       first rises
+   * - ``test_update_after_clk_reset``
+     - an Update-DR 0.3 to 19 ns after ``rst_n`` rises is delivered whole
+   * - ``test_clk_reset_assert_in_cycle``
+     - ``rst_n`` falling at five points of a cycle while the head takes words
+       silences the pads at once
+
+Reset edges in these tests are kept 100 ps away from ``clk`` edges, because a
+reset that falls in the same step as a clock edge races the pad model's check.
 
 Coverage
 --------
@@ -317,15 +468,26 @@ unit's ports.
      - ``fr_fuse``
      - a reload ends with a memory flagged
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults drawn by ``tools/mutants.py``
+(half in control logic), each with the test that should catch it. They are
+deliberate test bugs, applied to a copy of the tree, never to the product.
+``make mutants`` runs each on its copy; a mutant is killed when one of its
+tests fails on a check (an error of the test environment, such as a missing
+file, is no kill). A row whose test column reads ``equivalent:`` is settled by
+the proof it names instead: M26 (the reset value of the MBIST update data,
+which is read only after an update has loaded it) is proved equivalent to
+``fr_mbist`` by eqy (``formal/mutants``, sby strategy with bitwuzla, depth 3),
+and the same setup reports a difference for the reset value of the refused
+flag and for M26 with an update taken in the first cycle after reset. Rows
+whose line has gone from the RTL leave the table, and later draws add rows to
+keep 30.
+
 What was run
 ------------
 
-The formal tasks that ``make formal`` runs were run on this revision, all in
-parallel on 8 cores in about 7 minutes, and each ended as the table says; the
-two ``make formal-long`` tasks were run once before, with the results in the
-table. ``make coverage`` was run over the whole suite of ``make test`` (30
-coverage files), with the March test's column-fast retest added after that run
-and run alone: 92.37 percent of lines and 95.55 percent of branches, and every
-cover point above hit. The 36 exclusions are the constant functions of the
-memory list, the skip decode that Verilator does not instrument, and the RAM
-array that the testbench replaces.
+The figures of each run are in the README with the make target that measured
+them. The tables above give each formal task's result as last run, and the
+cover points and exclusions that ``make coverage`` checks.

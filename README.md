@@ -42,7 +42,8 @@ an IEEE 1149.1 TAP.
   compactor with 64 chain masks down to 1, 2, 4 or 8 outputs; on-chip compare with sticky fail and
   the pattern and shift of the first failing compare.
 - Capture sequencer with programmable settle and window, four-phase handshakes with up to 4 clock
-  domains for 1 to 4 pulses, timeout, late acknowledge and dead-domain handling.
+  domains for 1 to 4 pulses, timeout, late acknowledge and dead-domain handling. It releases the
+  head at the acknowledge and lets each handshake finish during the next shifts.
 - Microcoded March engine: 16 instructions of up to 4 operations, row- or column-fast, four
   background kinds up to 144 bits, one operation per cycle, 4 groups in parallel with per-step
   ranges and clipping.
@@ -50,10 +51,13 @@ an IEEE 1149.1 TAP.
 - One repair analyzer per group, sized by its own memories: one fail per cycle with no stall and no
   re-merge queue, a 4-entry failing-row table with one overflow entry, must-repair and overflow
   rules one record late, six-order final allocation for 2 spare rows and 2 spare columns, fails on
-  used spares and replacement columns handled.
+  used spares and replacement columns handled, and a failed spare row remembered across passes by a
+  bad bit in the repair and the fuse record.
 - Fuse controller: compressed records with skip counts and CRC-16 per record, programming that
   never pulses a burned bit and appends later passes, reload at reset that survives damaged records.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a status snapshot and a six-segment insertion-bit network.
+  Segment updates cross to `clk` by a handshake that a reset of either side clears whole, and host
+  and capture updates wait for the next pad packet boundary.
 - Build options: no on-chip compare (`rtl/fr_top_nocmp.f`), reload-only fuses
   (`rtl/fr_top_reload.f`), no row redundancy (`rtl/fr_top_norow.f`).
 
@@ -68,6 +72,7 @@ an IEEE 1149.1 TAP.
 | `formal/` | SymbiYosys harnesses and tasks |
 | `model/` | Murphi model of the packet protocol |
 | `syn/` | the synthesis and timing recipe |
+| `pnr/` | the unit-by-unit layout flow: one OpenROAD flow config, one SDC, the sign-off checks |
 | `sw/fr_regs.h` | C register header for the segment network |
 | `tools/` | elaboration check, register header check, decompressor table generator, coverage report, mutant runner |
 
@@ -85,10 +90,11 @@ Python packages and ccache are pinned in `.ci/run`.
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 percent of lines or branches or on an unhit cover point of the verification plan |
 | `make formal` | the SymbiYosys tasks that CI runs (`formal/Makefile`) |
 | `make mutants` | applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, longest first, stopping at the first failure; these are deliberate test bugs, never part of the product |
-| `make regression` | the memory top tests on the default memory list in all three memory builds; run it before a release and after any change to the MBIST, collar, BIRA or fuse RTL or to the memory list (CI runs them on a small list and one March run on the default list) |
-| `make formal-long` | the two fuse proofs that are not decided yet (see the known issues); outside CI |
+| `make regression` | the memory top tests on the default memory list in all three memory builds, and the gate-level tests of the reduced top in Icarus (`test_gate_level`, about 20 minutes); run it before a release and after any change to the MBIST, collar, BIRA or fuse RTL or to the memory list (CI runs the memory tests on a small list and one March run on the default list) |
+| `make formal-long` | the fuse cover task, which takes about 10 minutes to reach a program pulse; outside CI |
 | `make model` | the Murphi packet protocol model (needs `rumur`) |
 | `make synth` | every unit and the whole `fr_top` by one recipe, with a summary table |
+| `make pnr` | places and routes every unit with the OpenROAD flow (`FLOW_HOME` set), unit by unit from one config and SDC because the whole design is about 80,000 cells; outside CI, before a release (several hours) |
 | `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants, and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
 
 The test command is `make test`.
