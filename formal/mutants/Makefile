@@ -14,14 +14,22 @@ export TMPDIR := /tmp
 # M17 and M19 are not decided (M17 differs at fr_host's own ports unless the
 # ring returns only what the head sent); their targets stay for further work
 # and are not part of all.
+# M36 is not equivalent (the bit index drives otp_bit, which shows the
+# reset value until the first operation), so its target expects a difference.
+# M31 is not decided. fr_node clocks most of its registers through latch
+# clock gates, on which the sby strategy stops with an error (xprop takes no
+# gated clock), and with the gates turned into global-clock logic even an
+# unchanged copy is reported different (M31-identity), so its targets are not
+# part of all.
 PROVED := M26
-OPEN := M17 M19
-CONTROLS := M17-control M19-control M26-control M26-gating
+DIFFERENT := M36
+OPEN := M17 M19 M31 M31-control M31-identity
+CONTROLS := M17-control M19-control M26-control M26-gating M36-control M36-identity
 
-.PHONY: all controls clean $(PROVED) $(OPEN) $(CONTROLS)
+.PHONY: all controls clean $(PROVED) $(DIFFERENT) $(OPEN) $(CONTROLS)
 
-all: $(PROVED) controls
-	@echo "eqy: $(words $(PROVED)) mutants proved equivalent, $(words $(CONTROLS)) controls caught"
+all: $(PROVED) $(DIFFERENT) controls
+	@echo "eqy: $(words $(PROVED)) mutants proved equivalent, $(words $(DIFFERENT)) shown different, $(words $(CONTROLS)) controls caught"
 
 controls: $(CONTROLS)
 
@@ -44,6 +52,41 @@ M26-control M26-gating:
 	cp fr_mbist_m26.eqy $(BUILD)/$@/run.eqy
 	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
 	  grep -q "partitions not equivalent" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
+
+# fr_fuse_otp: eqy over the whole unit. M36 and its control on the address
+# line must be reported different, and an unchanged copy must be proved equal,
+# so the setup is shown to decide both ways.
+M36: OTP_ARGS := --id M36
+M36: OTP_EXPECT := partitions not equivalent
+M36-control: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "addr_q <= {FR_OTP_ADDR_W{1'b0}};" "addr_q <= {FR_OTP_ADDR_W{1'b1}};"
+M36-control: OTP_EXPECT := partitions not equivalent
+M36-identity: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "bit_q <= op_bit;" "bit_q <= op_bit;"
+M36-identity: OTP_EXPECT := DONE (PASS, rc=0)
+
+M36 M36-control M36-identity:
+	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
+	$(PYTHON) mutate.py $(OTP_ARGS) --out $(BUILD)/$@/mutant/fr_fuse_otp.v
+	cp fr_fuse_otp_m36.eqy $(BUILD)/$@/run.eqy
+	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
+	  grep -q "$(OTP_EXPECT)" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
+
+# fr_node: eqy over the flattened unit, with the clock gates turned into
+# global-clock logic. Not decided yet, see the note at OPEN. The identity run
+# compares an unchanged copy and must pass before the other two mean anything.
+# The control sets the CONFIG packet flag at reset.
+M31: NODE_ARGS := --id M31
+M31: NODE_EXPECT := DONE (PASS, rc=0)
+M31-control: NODE_ARGS := --file rtl/scan/fr_node.v --edit "pkt_config_q <= 1'b0;" "pkt_config_q <= 1'b1;"
+M31-control: NODE_EXPECT := partitions not equivalent
+M31-identity: NODE_ARGS := --file rtl/scan/fr_node.v --edit "pkt_mask_q <= 1'b0;" "pkt_mask_q <= 1'b0;"
+M31-identity: NODE_EXPECT := DONE (PASS, rc=0)
+
+M31 M31-control M31-identity:
+	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
+	$(PYTHON) mutate.py $(NODE_ARGS) --out $(BUILD)/$@/mutant/fr_node.v
+	cp fr_node_m31.eqy $(BUILD)/$@/run.eqy
+	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
+	  grep -q "$(NODE_EXPECT)" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
 
 # fr_host: a miter of the two copies under SymbiYosys. M17 needs the ring
 # assumption in fr_host_miter.sv, M19 runs with the ring tail free. Neither
