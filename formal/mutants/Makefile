@@ -16,15 +16,21 @@ export TMPDIR := /tmp
 # and are not part of all.
 # M36 is not equivalent (the bit index drives otp_bit, which shows the
 # reset value until the first operation), so its target expects a difference.
+# M11 and M23 are not equivalent at the ports of fr_mbist (both registers drive
+# a port directly, so the reset value shows on mb_rd2_en or mb_rd2_row until
+# the first clock edge after reset), so their targets expect a difference.
+# The values are not used outside the unit, because the compare in fr_coll
+# is also qualified by mb_test, which stays low until the first START. Showing
+# that needs fr_coll and fr_grp inside the miter.
 # M31 is not decided. fr_node clocks most of its registers through latch
 # clock gates, on which the sby strategy stops with an error (xprop takes no
 # gated clock), and with the gates turned into global-clock logic even an
 # unchanged copy is reported different (M31-identity), so its targets are not
 # part of all.
 PROVED := M26
-DIFFERENT := M36
+DIFFERENT := M11 M23 M36
 OPEN := M17 M19 M31 M31-control M31-identity
-CONTROLS := M17-control M19-control M26-control M26-gating M36-control M36-identity
+CONTROLS := M17-control M19-control M26-control M26-gating M36-control M36-identity M11-identity
 
 .PHONY: all controls clean $(PROVED) $(DIFFERENT) $(OPEN) $(CONTROLS)
 
@@ -52,6 +58,24 @@ M26-control M26-gating:
 	cp fr_mbist_m26.eqy $(BUILD)/$@/run.eqy
 	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
 	  grep -q "partitions not equivalent" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
+
+# fr_mbist compare pipeline: eqy over the whole unit with the latency-2 enable
+# and row left unmatched. M11-identity compares an unchanged copy under the
+# same setup and must pass, so the differences of M11 and M23 come from the
+# mutants and not from the setup.
+M11: RD2_ARGS := --id M11
+M11: RD2_EXPECT := partitions not equivalent
+M23: RD2_ARGS := --id M23
+M23: RD2_EXPECT := partitions not equivalent
+M11-identity: RD2_ARGS := --file rtl/mem/fr_mbist.v --edit "rd2_en_q   <= rd1_en_q;" "rd2_en_q   <= rd1_en_q;"
+M11-identity: RD2_EXPECT := DONE (PASS, rc=0)
+
+M11 M23 M11-identity:
+	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
+	$(PYTHON) mutate.py $(RD2_ARGS) --out $(BUILD)/$@/mutant/fr_mbist.v
+	cp fr_mbist_rd2.eqy $(BUILD)/$@/run.eqy
+	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
+	  grep -q "$(RD2_EXPECT)" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
 
 # fr_fuse_otp: eqy over the whole unit. M36 and its control on the address
 # line must be reported different, and an unchanged copy must be proved equal,
