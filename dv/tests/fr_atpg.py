@@ -1,4 +1,5 @@
 # Sample core in capture mode: netlist, PODEM test cubes and stuck-at fault simulation with kyupy
+import fcntl
 import heapq
 import os
 import random
@@ -63,13 +64,21 @@ TABLES = {kind: _three_valued(function) for kind, function in FUNCTIONS.items()}
 
 
 def netlist(build_dir):
-    """Synthesize the sample core unless its netlist is newer than every source."""
+    """Synthesize the sample core unless its netlist is newer than every source.
+
+    Two tests on different workers may ask at once, so one synthesizes under a lock into a scratch
+    file that is renamed into place, and the other never reads a netlist still being written.
+    """
     path = Path(build_dir) / "fr_sample_core.v"
+    path.parent.mkdir(parents=True, exist_ok=True)
     newest = max((ROOT / source).stat().st_mtime for source in CORE_SOURCES)
-    if not path.exists() or path.stat().st_mtime < newest:
-        path.parent.mkdir(parents=True, exist_ok=True)
-        env = dict(os.environ, FR_CORE_NETLIST=str(path), TMPDIR="/tmp")
-        subprocess.run(["yosys", "-q", "-c", "dv/core/fr_sample_core.tcl"], cwd=ROOT, env=env, check=True)
+    with open(path.parent / ".fr_sample_core.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not path.exists() or path.stat().st_mtime < newest:
+            scratch = path.with_suffix(".partial.v")
+            env = dict(os.environ, FR_CORE_NETLIST=str(scratch), TMPDIR="/tmp")
+            subprocess.run(["yosys", "-q", "-c", "dv/core/fr_sample_core.tcl"], cwd=ROOT, env=env, check=True)
+            os.replace(scratch, path)
     return path
 
 
