@@ -116,35 +116,54 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | --- | --- | --- | --- |
 | Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,170 cells, 228 ps slack | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 668 cells, 441 ps slack | `make synth` |
-| `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 9,151 cells, 175 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit but `fr_bira` group 1 (175 ps); whole `fr_top` 336 ps | `make synth` |
-| Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 13 of 20 seeds reach it (99.26 to 99.78 percent); seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.42 to 93.07; seed 11 (F = 125) gives 96.93. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
+| `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 228 ps, `fr_node`); whole `fr_top` 333 ps | `make synth` |
+| Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.73 to 99.85 percent, seed 11 (F = 125) 97.39; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.84 to 93.51. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 92.37 percent of lines and 95.55 percent of branches, every cover point of the verification plan hit, 36 exclusions with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 30 drawn (15 control, 15 data path): 22 killed, 8 survive; 2 waived with their reasons, 6 listed below as known issues (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.65 percent of lines and 96.35 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path; six rows whose lines left the RTL were replaced by a later draw): 23 killed, 1 proved equivalent by eqy (M26), 6 survive; 2 of them waived with their reasons (M11, M23), 4 listed below as known issues (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 30.3 minutes on 8 cores for the last full run (`make test` 13.3 minutes, 100 passed and 9 expected failures); not measured with 2 jobs. That run failed the coverage, formal and mutants stages; they were fixed after it and each was run again alone, so the time of a passing full run is not measured | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on 6 of the 8 cores (`JOBS=6`, the other two running the 2-job measurement): 27.9 minutes, 117 passed, 0 failed (lint 20 s, elab 12 s, `make test` 12.8 minutes with 112 passed and 9 expected failures, coverage 3 s, formal 302 s, mutants 527 s). With `JOBS=2` pinned to 2 cores: lint 106 s, elab 52 s, `make test` 35.4 minutes (112 passed, 9 expected failures), coverage 1 s, formal 317 s, then mutants, which had not finished when this table was written; an earlier 2-job run took 1,233 s for the mutants, which would give about 65 minutes in all | `bash .ci/run` |
 
 `make synth` on this revision (cells, worst setup slack after buffering, latch borrow):
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 5,468 | 656 | 0 |
+| `fr_host` | default | 5,543 | 646 | 0 |
 | `fr_node` | per-core slot | 2,170 | 228 | 0 |
-| `fr_cap` | default | 1,289 | 935 | 0 |
-| `fr_tap` | default | 5,368 | 1,159 | 0 |
+| `fr_cap` | default | 1,261 | 882 | 0 |
+| `fr_tap` | default | 5,299 | 1,159 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 668 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
-| `fr_bira` | group 1 | 9,151 | 175 | 0 |
-| `fr_fuse` | default memory list | 4,691 | 689 | 0 |
-| `fr_top` | default, whole design | 81,024 | 336 | 0 |
+| `fr_bira` | group 1 | 7,154 | 238 | 0 |
+| `fr_fuse` | default memory list | 4,745 | 691 | 0 |
+| `fr_top` | default, whole design | 77,086 | 333 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
-with the default memory list): group 0 5,370 cells and 321 ps, group 2 5,750 and 320 ps, group 3
-2,946 and 596 ps.
+with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
+2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
+
+`make pnr` laid out six units, each from its `make synth` netlist, one flow config and one SDC
+(`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
+the slow (WC) or fast (BC) corner. `fr_tap`, `fr_host` and `fr_bira` have not been laid out yet.
+
+| Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
+| --- | --- | --- | --- |
+| `fr_coll` (1,024 x 64) | 668 / 1,212 | 365 / 483 | 15 / 9 |
+| `fr_grp` (group 1) | 393 / 962 | 763 / 1,092 | 10 / 21 |
+| `fr_cap` | 1,261 / 1,739 | 664 / 1,064 | 19 / 29 |
+| `fr_node` (per-core slot) | 2,170 / 2,692 | 370 / 427 | 13 / 32 |
+| `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
+| `fr_fuse` | 4,745 / 6,225 | 432 / 680 | 26 / 37 |
+
+The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
+small memory list (45,538 cells) and run it in Icarus with the ASAP7 cell models: started from X,
+every control output is known from the first cycle in reset until 200 cycles after repair-done, and
+the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed in their last run, on the RTL of
+this revision. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
 repository: 64 chains of 16 scan cells and 1,803 two-input gates (10,486 stuck-at faults). The test
@@ -155,57 +174,53 @@ and keep 2.24 percent care bits on average.
 ## Known issues
 
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
-tests are marked as expected failures (strict) and failing proofs as expected failures of their
-task, so CI shows them and does not fail on them.
+tests are marked as expected failures (strict), so CI shows them and does not fail on them.
 
 - Per-core slot area: 2,170 cells against 1,200 (`make synth`), missed after two designs.
   The node that parsed the CONFIG in place gave 2,086; taking the geometry from the head removed the
   cross-word adders and comparators but the slot engine that accepts any stride costs more. Most
   cells are in the bit-granular slot logic: position tracking about 405, slot extraction 364 and
   write-back 411 (the cell table is in the architecture document).
-- `fr_bira` area: 9,151 cells for group 1 against the 6,000 budget (`make synth`). The table
-  with its lowest-column search takes about 4,300 cells and the column votes about 1,250.
-- `fr_bira` group 1 slack: 175 ps against 188 when synthesized alone (`make synth`), on the
-  path from the `gf_row` input port through the row match to the merged-entry count; inside the
-  whole `fr_top` the worst slack is 336 ps.
+- `fr_bira` area: 7,154 cells for group 1 against the 6,000 budget (`make synth`), missed after two
+  designs (9,151 before the second). The column bitmaps of the table with their votes and column
+  searches take about 4,000 cells (the cell table is in the architecture document); a table that
+  kept column indices instead of bitmaps would be far smaller, but the requirements fix bitmaps.
 - Collar area: 668 cells against 650 (`make synth`). The flat ABC mapping of this logic
   moves between about 668 and 890 cells with harmless rewrites.
 - Bus efficiency below 97 percent whenever F is 124 bits or less (seeds 1, 2, 4, 5, 7, 14 and
   no-compare seed 1, expected failures): the cores shift at most once per four cycles, which bounds
   the figure at F / 128.
-- Bus efficiency of seed 11 (F = 125): 96.93 percent in both builds (expected failure). The capture
-  round trip leaves about 9 idle head cycles per pattern where the bound leaves room for about 7.
-- A spare row that failed and was replaced is not remembered: its repair entry is cleared, so a
-  later pass can give it to another row, call the map repaired, and the retest then fails (design
-  review C2). A bad bit per spare row in the repair layout and fuse record is needed.
 - The BIRA overflow rule fires at four entries; firing it only at five would recover about two
   thirds of the remaining agreement misses (design review C5).
-- `fr_hs`: a reset of either side in mid-transfer can deliver an update twice or deliver data that
-  the source never accepted, and an update accepted in the first two destination edges after a
-  reset can be lost (`make formal`, task `fr_hs.resets`, expected failure). This breaks the rule
-  that a transfer in flight at a reset is lost whole, and must be fixed before a release.
-- PROGRAM and RELOAD in one fuse write keep repair-done high while the pass programs, so a START is
-  accepted and the following reload shifts the repair chain in the middle of a step (`make formal`,
-  task `fr_fuse.chain_program_reload`, expected failure). The specification does not yet say how
-  the two meet.
-- The fuse proof that no bit sensed as burned is pulsed (`fr_fuse.otp`) was undecided after 900 s,
-  and its cover did not reach a program pulse, so both run only in `make formal-long`. The same rule
-  runs as a concurrent assertion in every simulation.
-- The slot invariant is proved to a bound of 13 cycles (one whole pattern on three nodes and a 4-bit
-  ring); an unbounded engine did not finish in 20 minutes.
+- A host-segment update shifted in while packets stream back to back is applied only after the
+  last packet of the stream, not at the next pad packet boundary (`test_scan_updates`, expected
+  failure `test_host_update_in_stream`). A capture-segment update in the same stream pauses at the
+  next boundary as specified.
+- An update that waits while a PATTERN of a wrong length is on the pads is applied during the
+  head's hunt, inside what the pads count as one packet, and RESYNC then counts 2 where the test
+  expects 1 (`test_scan_updates`, expected failure `test_update_across_length_error`). The
+  specification's wording for a head that has parted from the pad framing needs to decide this.
+- Which returned trailer carries DROPPED when a drop at the head follows a packet whose trailer is
+  still on the ring is not fixed by the specification; the tests leave that bit unchecked there.
+- Design review C12 and C13 (no fix yet): during a `clk` reset the status snapshot keeps its last
+  view until the first snapshot after the reset crosses, which the specification does not state,
+  and the outcome for TCK updates still queued when `trst_n` falls is not specified.
+- No directed tests yet for design review C14 to C16 (capture window with a dead domain or none
+  requested, PULSES held while a dead domain's request is high, a host update not waiting for
+  capture handshakes); the checker `fr_cap_chk` asserts the first two in every test.
+- Mutants M17, M19, M31 and M36 survive their tests (`dv/mutants.tsv`, column known). Each changes
+  the reset value of a register. M17 differs at the ports of `fr_host` alone (a CONFIG header
+  returning on the ring before the head sent one), so it needs a proof at the top; the `fr_host`
+  equivalence proof of M19 was undecided after 900 s; the eqy setup cannot check M31 because of
+  the latch clock gates in `fr_node`; and M36 changes `otp_bit` only from reset to the first OTP
+  operation, a value the specification leaves free, so no test can catch it. Two more (M11, M23)
+  are waived as reset values that cannot reach a port, and M26 is proved equivalent by eqy.
+- The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - The tail no longer masks bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
-- No directed test yet for a CONFIG that arrives while a PATTERN commit is waiting to reach the
-  pattern count (design review C3), or for the closest meeting of a two-step last slot and the next
-  PATTERN header (C4).
-- Six mutants survive their tests and wait for new tests (`dv/mutants.tsv`, column known): M08 (no
-  test uses a capture SETTLE or WINDOW above 1), M10 (the final column list ending on its count
-  limit), M17 (head geometry before the first CONFIG), M19 (a PATTERN of length 65,535 before the
-  first CONFIG), M20 (top-segment PENDING with one update pending), M26 (MBIST update fields before
-  the first update). Two more (M11, M23) are waived as reset values that cannot reach a port.
-- CI on a 2-core machine was not measured. On 8 cores the last full run took 30.3 minutes, just over
-  the 30-minute aim, and the mutants now run longer than in that run because their memory tests
-  were named wrongly there.
-- `make pnr` is not built; there is no placed and routed timing, and no gate-level test.
-- The default-memory-list regression (`make regression`) has not been timed.
+- `make pnr` has laid out six units; `fr_tap`, `fr_host` and `fr_bira` are not laid out yet, and
+  the whole `make pnr` was never run in one go (several hours at two flows at once).
+- The default-memory-list regression (`make regression`) has not been timed as a whole.
+- The 8-core CI time was measured on 6 cores (27.9 minutes), and the last 2-job run was measured
+  through the formal stage only; the 2-job mutant stage time comes from an earlier revision.
