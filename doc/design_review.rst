@@ -232,10 +232,13 @@ reference that acts one record late.
        which clears entry 0. In a later pass row 9 fails and takes spare 0
        again, so the map is called repaired and the retest fails.
      - high
-     - None yet. Keeping the bad entry works only for spare 0, because entry
-       1 wins in the CAM; a bad bit per spare row in the repair layout and
-       the fuse record is needed. Listed in the README.
-     - none yet
+     - The repair layout and the fuse record carry a bad bit per spare row
+       (44-bit repair, 70-bit record). The BIRA engine reads them at step
+       start and never gives a bad spare row a row again, and the new repair
+       keeps every bad bit. The collar's repair register does not carry them.
+     - ``test_mem_top``: ``test_bad_spare_rows_three_passes`` (the case
+       above over three passes with PROGRAM and reload); ``test_bira_unit``:
+       the directed cases named "bad spare row"
    * - C3
      - A PATTERN commit is waiting to reach the pattern count when a CONFIG
        comes. If the waiting commit survived, the first fail after the
@@ -243,8 +246,8 @@ reference that acts one record late.
      - medium
      - The plan states that a committed CONFIG drops the waiting commits,
        which the node does.
-     - no directed test yet; ``fr_node_chk`` and the compare tests of
-       ``test_scan_errors`` cover the count without a CONFIG in between
+     - ``test_scan_basic``: ``test_restart_behind_commit`` (a CONFIG or
+       CLEAR directly behind a committed compare PATTERN)
    * - C4
      - I above 8, the last slot ends in the last payload word and the next
        PATTERN header follows the trailer at once. If the ring reset at the
@@ -254,8 +257,9 @@ reference that acts one record late.
      - The specification now says the first step of a pattern starts from
        zero after every step of the slots before it. The node clears the
        ring one cycle after the header, a cycle after the last possible step.
-     - ``test_scan_basic``: random sets with widths up to 16 and
-       back-to-back packets; no directed test of the closest case
+     - ``test_scan_basic``: ``test_two_step_last_slot`` (a 16-bit last slot
+       ending in the last payload word with the next header directly behind
+       the trailer)
    * - C5
      - Records (8,{2}), (8,{2,5}), (2,{1,5}), (9,{3}), (1,{4}): the overflow
        rule at four entries spends a spare column on column 5 after step end
