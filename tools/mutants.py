@@ -299,6 +299,8 @@ def run_all(rows, jobs):
             except Exception as error:  # noqa: BLE001
                 # a crash is the row's outcome, so that no thread dies and leaves the others waiting
                 result = (row, "error", repr(error))
+            # the copy's sources stay for a look at a survivor; its simulator builds go, to spare the disk
+            shutil.rmtree(WORK / row["id"] / "build", ignore_errors=True)
             with ready:
                 building.discard(key)
                 if result[1] in ("killed", "survived", "time-out"):

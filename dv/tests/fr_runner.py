@@ -115,8 +115,20 @@ def build(name, toplevel, build="default", extra_sources=(), parameters=None, tb
             build_dir=build_dir,
             always=False,
         )
+        prune(build_dir)
         stamp.write_text(digest)
     return build_dir
+
+
+# C++ sources, objects and precompiled headers of a finished build; ccache keeps what a rebuild needs
+BUILD_LEFTOVERS = {".gch", ".o", ".a", ".d", ".cpp", ".h"}
+
+
+def prune(build_dir):
+    """Delete the intermediate files of a build, about 240 MB each, so that CI fits a small disk."""
+    for path in Path(build_dir).iterdir():
+        if path.is_file() and path.suffix in BUILD_LEFTOVERS:
+            path.unlink()
 
 
 def build_digest(toplevel, sources, includes, defines, parameters, args):
