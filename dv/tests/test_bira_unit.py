@@ -127,6 +127,7 @@ def build_simulator(build):
         stamp.unlink(missing_ok=True)
         get_runner("verilator").build(sources=files, includes=includes, defines=defines, hdl_toplevel=TOPLEVEL,
                                       parameters=parameters, build_args=args, build_dir=directory, always=False)
+        fr_runner.prune(directory)
         stamp.write_text(digest)
     return directory / TOPLEVEL
 
