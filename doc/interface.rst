@@ -39,12 +39,14 @@ Each reset may be applied alone.
        high. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
        in flight is delivered whole or lost, never half applied, and the update
        counter in the top segment tells which. Updates still queued on the TCK
-       side wait and cross once ``rst_n`` is high.
+       side wait and cross once ``rst_n`` is high. Status read from TCK shows
+       the reset state, as described under TAP and segment network.
    * - ``trst_n`` alone
      - The TAP goes to Test-Logic-Reset, the instruction becomes IDCODE and
        every segment insertion bit closes. ``tdo_en`` is low and no update
        leaves the TCK side while ``trst_n`` is low. ``clk`` side registers keep
-       their values. An update in flight is delivered whole or lost.
+       their values. An update in flight is delivered whole or lost, and
+       updates still queued on the TCK side are dropped.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 ``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
@@ -989,10 +991,11 @@ The engine raises ``br_done`` for one cycle with the status, repair and changed
 bit at most 64 cycles after ``mb_step_end``, and before the next
 ``mb_step_start``. A record is registered before its round, so the round of
 the record of ``mb_step_end`` runs in the cycle after it, and the rounds with
-no record follow one per cycle, the last of them at most 5 cycles after
-``mb_step_end``. The final allocation then takes one cycle per letter plus one
+no record follow one per cycle until one decides nothing. That round comes at
+most 5 cycles after ``mb_step_end``, or 6 when the rounds before it gave out
+all four spares. The final allocation then takes one cycle per letter plus one
 per order (at most 30 cycles), and ``br_done`` comes 3 cycles after the last
-order, so at most 38 cycles after ``mb_step_end``.
+order, so at most 39 cycles after ``mb_step_end``.
 
 As an example, take a fresh memory whose map has column 5 failing in rows 10
 and 11, column 9 failing in rows 20 and 21, and one cell in row 30, column 2,
@@ -1166,6 +1169,33 @@ Capture-DR at most 9 TCK cycles later. Write fields read back their current
 values and an action bit reads 0. The updates of one Update-DR cross one
 segment at a time, lowest index first, and a segment update that is still
 queued when the next Update-DR comes is replaced by the newer one.
+
+A ``clk`` reset also clears the TCK side's copy of the status, so no read
+shows status from before the reset once it has begun. From the first TCK rising
+edge after ``rst_n`` falls until the first snapshot after the reset reaches the
+TCK side, every Capture-DR reads the reset state of the ``clk`` side: write
+fields at their reset values, CLK_RESET_SEEN and the UNCONFIGURED bits of the
+top and host segments at 1, and every other read bit at 0. The first snapshot
+after the reset is seen by a Capture-DR at most 9 TCK cycles after ``rst_n``
+rises. The count is in TCK cycles, so with TCK stopped it starts when TCK
+restarts. For example, SNAPSHOT polled through a long ``rst_n`` in the middle
+of an MBIST run reads MBIST_BUSY 0, REPAIR_DONE 0 and CLK_RESET_SEEN 1 from the
+first TCK edge after ``rst_n`` falls, and a read in the first TCK cycles after
+the reset shows either that state or live status.
+
+When ``trst_n`` falls, the update in flight is delivered whole or lost and the
+updates still queued behind it are dropped with the rest of the TCK side, so
+nothing from a scan made before ``trst_n`` reaches the ``clk`` side after it
+falls. A scan that wrote several segments can therefore take effect in part:
+the segments that crossed before ``trst_n``, which are the lowest indexes, each
+whole, and the others not at all, and UPD_COUNT tells how many crossed. For
+example, when one Update-DR writes the capture, MBIST and fuse segments and
+``trst_n`` falls while the capture update crosses, either nothing or only the
+capture update is applied, and the scan must be repeated. The first snapshot
+after ``trst_n`` rises is seen by a Capture-DR at most 9 TCK cycles later. Any
+SNAPSHOT or SEGNET read after ``trst_n`` starts with an IR scan, which is longer
+than that, so every read after ``trst_n`` shows the changes made while it was
+low.
 
 An update that sets no action bit and changes no field is ignored. An update of
 the MBIST segment while MBIST runs, or of the fuse segment while the fuse

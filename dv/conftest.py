@@ -52,7 +52,7 @@ def _build_group(item):
     if name in ("test_scan_basic", "test_scan_errors", "test_scan_capture", "test_scan_tap"):
         nodes = param["num_nodes"]
         return "tb_n16_checks" if nodes == 16 and split else f"tb_n{nodes}"
-    if name in ("test_scan_capture_edges", "test_scan_updates"):
+    if name in ("test_scan_capture_edges", "test_scan_updates", "test_review_corners", "test_design_review"):
         # 2-node build; with many workers they run beside the other 2-node tests on the shared build
         return "tb_n2_edges" if split else "tb_n2"
     if name == "test_scan_efficiency":

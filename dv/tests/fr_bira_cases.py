@@ -125,6 +125,11 @@ def row_cases(mem, number):
         "columns")
     add("old repair, no fail", both, [], "clean")
 
+    # four spares given out by the rounds after the step end, the last five cycles after it
+    add("four spares decided after the end cycle", fresh,
+        [record(mem, fresh, 0, 3), record(mem, fresh, 2, 2, 4), record(mem, fresh, 3, 0, 3),
+         record(mem, fresh, 6, 0, 5)], "both", lead=2, tail=0)
+
     # spare rows marked bad in an earlier pass: row 5 takes spare row 0, spare row 0 fails and row 5 moves
     # to spare row 1, then row 9 fails and must not get spare row 0
     first = mm.Repair(r0v=1, r0=5)

@@ -1,17 +1,24 @@
-// TAP controller and update crossing checks
-module fr_tap_chk (
-    input logic        tck,
-    input logic        trst_n,
-    input logic        tms,
-    input logic [15:0] tap_state_q,
-    input logic        tap_reset_state,
-    input logic        tap_shift_state,
-    input logic        tdo_en,
-    input logic        tck_rst_n,
-    input logic        upd_req,
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 5:0] tap_wr_valid
+// TAP controller, update crossing and status view checks
+module fr_tap_chk #(
+    parameter SNAP_W = 416,
+    parameter [SNAP_W-1:0] SNAP_RESET = '0,
+    parameter FIRST_SNAPSHOT_EDGE = 9
+) (
+    input logic              tck,
+    input logic              trst_n,
+    input logic              tms,
+    input logic [      15:0] tap_state_q,
+    input logic              tap_reset_state,
+    input logic              tap_shift_state,
+    input logic              tdo_en,
+    input logic              tck_rst_n,
+    input logic              upd_req,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [       5:0] tap_wr_valid,
+    input logic [SNAP_W-1:0] snapshot,
+    input logic [SNAP_W-1:0] snapshot_copy,
+    input logic              snapshot_valid
 );
 
   // Assertions on the TAP state start once it has been in Test-Logic-Reset,
@@ -59,9 +66,58 @@ module fr_tap_chk (
   write_one_cycle :
   assert property (@(posedge clk) disable iff (!clk_checking) |tap_wr_valid |=> !(|tap_wr_valid));
 
+  // Status view. The checks start once a TCK edge has seen rst_n low, because
+  // an asynchronous reset that is already low at time zero leaves the flops
+  // behind the reset synchronizers at their random initial values until then.
+  logic view_checking;
+  logic fresh_since_clk_reset;
+  logic fresh_since_either_reset;
+  logic [3:0] release_edges;
+
+  initial view_checking = 1'b0;
+
+  always @(posedge tck) begin
+    if (!rst_n) view_checking <= 1'b1;
+  end
+
+  always @(posedge tck or negedge rst_n) begin
+    if (!rst_n) fresh_since_clk_reset <= 1'b0;
+    else if (snapshot_valid) fresh_since_clk_reset <= 1'b1;
+  end
+
+  // TCK edges since both resets were last high, and a snapshot landed since then
+  always @(posedge tck or negedge rst_n or negedge trst_n) begin
+    if (!rst_n || !trst_n) begin
+      release_edges <= 4'd0;
+      fresh_since_either_reset <= 1'b0;
+    end else begin
+      if (release_edges != 4'hf) release_edges <= release_edges + 4'd1;
+      if (snapshot_valid) fresh_since_either_reset <= 1'b1;
+    end
+  end
+
+  // From the first TCK edge after rst_n falls until a snapshot lands, every
+  // capture reads the clk side's reset state, and after it the latest copy.
+  reset_view_until_snapshot :
+  assert property (@(posedge tck) disable iff (!view_checking)
+      !fresh_since_clk_reset |-> snapshot == SNAP_RESET);
+
+  live_view_after_snapshot :
+  assert property (@(posedge tck) disable iff (!view_checking)
+      fresh_since_clk_reset |-> snapshot == snapshot_copy);
+
+  // A capture on the ninth TCK edge after the later reset release reads a
+  // snapshot taken after it.
+  first_snapshot_in_time :
+  assert property (@(posedge tck) disable iff (!view_checking || !rst_n || !trst_n)
+      release_edges >= 4'(FIRST_SNAPSHOT_EDGE - 1) |-> fresh_since_either_reset);
+
 endmodule
 
-bind fr_tap fr_tap_chk u_chk (
+bind fr_tap fr_tap_chk #(
+    .SNAP_W    (SNAP_W),
+    .SNAP_RESET(SNAP_RESET)
+) u_chk (
     .tck            (tck),
     .trst_n         (trst_n),
     .tms            (tms),
@@ -73,5 +129,8 @@ bind fr_tap fr_tap_chk u_chk (
     .upd_req        (u_upd_hs.src_req_q),
     .clk            (clk),
     .rst_n          (rst_n),
-    .tap_wr_valid   (tap_wr_valid)
+    .tap_wr_valid   (tap_wr_valid),
+    .snapshot       (snapshot),
+    .snapshot_copy  (snapshot_copy),
+    .snapshot_valid (snapshot_valid)
 );

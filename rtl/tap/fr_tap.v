@@ -2,7 +2,8 @@
 // Segment updates are held on the TCK side at Update-DR and cross to clk one at a
 // time through a handshake, where each pulses its tap_wr_valid bit for one cycle.
 // The clk side read views cross the other way as one snapshot that is refreshed
-// continuously, and Capture-DR loads from the latest copy.
+// continuously, and Capture-DR loads from the latest copy, or from the clk side's
+// reset state while a clk reset has left no fresh copy.
 module fr_tap (
     tck,
     trst_n,
@@ -54,6 +55,57 @@ module fr_tap (
       FR_SEG_BIRA_W + FR_SEG_FUSE_W;
   localparam DR_W = 32;
 
+  // read view offsets, segment 0 at bit 0
+  localparam HOST_LSB = FR_SEG_TOP_W;
+  localparam CAP_LSB = HOST_LSB + FR_SEG_HOST_W;
+  localparam MBIST_LSB = CAP_LSB + FR_SEG_CAP_W;
+  localparam BIRA_LSB = MBIST_LSB + FR_SEG_MBIST_W;
+  localparam FUSE_LSB = BIRA_LSB + FR_SEG_BIRA_W;
+
+  // One segment's read view while the clk side is in reset, at its place in
+  // the snapshot. Write fields take their reset values, the reset-seen and
+  // unconfigured bits read 1 and every other bit reads 0.
+  function [SNAP_W-1:0] reset_view;
+    input integer index;
+    begin
+      reset_view = {SNAP_W{1'b0}};
+      case (index)
+        FR_SEG_TOP: begin
+          reset_view[FR_TOP_CLK_RESET_SEEN]    = 1'b1;
+          reset_view[FR_TOP_HOST_UNCONFIGURED] = 1'b1;
+        end
+        FR_SEG_HOST: begin
+          reset_view[HOST_LSB+FR_HOST_UNCONFIGURED] = 1'b1;
+        end
+        FR_SEG_CAP: begin
+          reset_view[CAP_LSB+FR_CAP_SETTLE_LSB+:FR_CAP_SETTLE_W] =
+              FR_CAP_SETTLE_RESET[FR_CAP_SETTLE_W-1:0];
+          reset_view[CAP_LSB+FR_CAP_WINDOW_LSB+:FR_CAP_WINDOW_W] =
+              FR_CAP_WINDOW_RESET[FR_CAP_WINDOW_W-1:0];
+          reset_view[CAP_LSB+FR_CAP_TIMEOUT_LSB+:FR_CAP_TIMEOUT_W] =
+              FR_CAP_TIMEOUT_RESET[FR_CAP_TIMEOUT_W-1:0];
+          reset_view[CAP_LSB+FR_CAP_RELEASE_LSB+:FR_CAP_RELEASE_W] =
+              FR_CAP_RELEASE_RESET[FR_CAP_RELEASE_W-1:0];
+          reset_view[CAP_LSB+FR_CAP_DOMAIN_EN_LSB+:FR_CAP_DOMAIN_EN_W] =
+              FR_CAP_DOMAIN_EN_RESET[FR_CAP_DOMAIN_EN_W-1:0];
+        end
+        FR_SEG_FUSE: begin
+          reset_view[FUSE_LSB+FR_FU_PULSE_LSB+:FR_FU_PULSE_W] = FR_FU_PULSE_RESET[FR_FU_PULSE_W-1:0];
+          reset_view[FUSE_LSB+FR_FU_SENSE_LSB+:FR_FU_SENSE_W] = FR_FU_SENSE_RESET[FR_FU_SENSE_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  endfunction
+
+  // MBIST and BIRA views read 0 in reset
+  localparam [SNAP_W-1:0] TOP_RESET = reset_view(FR_SEG_TOP);
+  localparam [SNAP_W-1:0] HOST_RESET = reset_view(FR_SEG_HOST);
+  localparam [SNAP_W-1:0] CAP_RESET = reset_view(FR_SEG_CAP);
+  localparam [SNAP_W-1:0] FUSE_RESET = reset_view(FR_SEG_FUSE);
+  localparam [SNAP_W-1:0] SNAP_RESET = TOP_RESET | HOST_RESET | CAP_RESET | FUSE_RESET;
+
   // TAP states, one-hot
   localparam TEST_LOGIC_RESET = 0;
   localparam RUN_TEST_IDLE = 1;
@@ -98,17 +150,19 @@ module fr_tap (
   wire [UPD_W-1:0] upd_data;
   wire [SNAP_W-1:0] snapshot;
   wire [SNAP_W-1:0] snapshot_src;
+  wire [SNAP_W-1:0] snapshot_copy;
+  wire snapshot_valid;
+  wire snap_rst_n;
+  reg snapshot_live_q;
 
   wire upd_dst_valid;
   wire [UPD_W-1:0] upd_dst_data;
   wire [SEG_ID_W-1:0] upd_dst_id;
   reg [FR_TOP_UPD_COUNT_W-1:0] upd_count_q;
 
-  // The snapshot source is always valid and every transfer lands in the TCK
-  // copy, so neither handshake flag is needed.
+  // The snapshot source is always valid, so its ready is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire snapshot_ready;
-  wire snapshot_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar i;
@@ -276,7 +330,25 @@ module fr_tap (
       .dst_clk  (tck),
       .dst_rst_n(tck_rst_n),
       .dst_valid(snapshot_valid),
-      .dst_data (snapshot)
+      .dst_data (snapshot_copy)
   );
+
+  // reset view during a clk reset
+  // The copy keeps the status from before a clk reset, so Capture-DR reads the
+  // reset state from the moment rst_n falls until the first snapshot after the
+  // reset lands. The flag clears asynchronously and leaves reset on TCK before
+  // the handshake can deliver.
+  fr_rst_sync u_snap_rst_sync (
+      .clk      (tck),
+      .rst_n_in (rst_n),
+      .rst_n_out(snap_rst_n)
+  );
+
+  always @(posedge tck or negedge snap_rst_n) begin
+    if (!snap_rst_n) snapshot_live_q <= 1'b0;
+    else if (snapshot_valid) snapshot_live_q <= 1'b1;
+  end
+
+  assign snapshot = snapshot_live_q ? snapshot_copy : SNAP_RESET;
 
 endmodule
