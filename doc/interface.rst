@@ -547,6 +547,14 @@ count by cause: header CRC, length or format, payload CRC-16 (any opcode,
 CONFIG included), CONFIG rejected by a rule, skipped while unconfigured, and
 skipped in resync.
 
+DROPPED follows the packet order on the pads, not the time at which trailers
+return. A returned trailer carries DROPPED when a counter advanced after the
+head forwarded the previous trailer and up to its own trailer, its own CRC-16
+failure included. A drop at the head while an earlier packet's trailer is
+still on the ring is therefore reported on the next packet forwarded, never on
+the earlier one. For example, in a stream of a PATTERN, a word with a bad
+CRC-8 and a STATUS, the PATTERN returns without DROPPED and the STATUS with it.
+
 Capture
 ~~~~~~~
 
@@ -662,13 +670,30 @@ finish its handshake or go dead, as described under Capture. For example, with
 a 5-word PATTERN streaming and an update arriving while its second word is on
 the pads, the pads take words 3 to 5 and then hold the next header.
 
-Boundaries on the pads are found from the header lengths. A word that fails
-the header CRC-8 or the opcode and flags check counts as a packet of one word,
-as it does in the head's hunt. A header taken in the cycle an update arrives
-starts a packet in flight, which is taken whole. After a length error the head
-can hunt inside what the pads count as a packet, and a head left inside a
-packet with no word buffered takes further words until it reaches a boundary of
-its own, so an update is never applied inside a packet.
+Boundaries on the pads are found from the header lengths alone, whatever the
+head makes of the words. A word that fails the header CRC-8 or the opcode and
+flags check counts as a packet of one word, as it does in the head's hunt, and
+a header with a good CRC-8 counts by its length even when the head drops it for
+a wrong length. A header taken in the cycle an update arrives starts a packet
+in flight, which is taken whole.
+
+After a length error the head hunts, so its own boundaries can part from those
+on the pads. The update is applied only when both are at a boundary: the pads
+have taken the last word of the packet they count, and the head is between
+packets or hunting. A head left inside a packet of its own when the pads stop,
+with no word buffered, takes further words one at a time, each counted on the
+pads as above, until it reaches a boundary of its own. It takes no word beyond
+that boundary before the update is applied. For example, when a PATTERN header
+claims two payload words more than the packet has, the pads stop after the
+header and first payload word of the next PATTERN. The head, in resync after
+the length error, skips that PATTERN, so it takes the rest of it and the update
+is applied after its trailer. The length drop and the resync skip are counted
+before the update.
+
+The deferral starts when the update reaches the ``clk`` side. The crossing
+moves on TCK edges (see Clocks and resets), so an update made with TCK stopped
+after Update-DR waits on the TCK side until TCK runs again, for example in
+Run-Test/Idle.
 
 A second update to the same segment before it is applied replaces the first.
 An update that sets no action bit and leaves every field at its current value
@@ -1497,8 +1522,15 @@ Requests that meet
        runs. A capture update also waits until every domain has finished its
        handshake or is dead, and a host update does not. With both pending,
        the pads are taken again once both are applied.
+   * - Host or capture update while the head hunts after a length error
+     - Applied only where the pads and the head are both at a packet
+       boundary, as described under TCK updates of the host and capture
+       segments.
    * - Host or capture update arriving in the cycle the pads give a header
      - That packet is in flight and is taken whole before the update.
+   * - A drop at the head while an earlier packet's trailer is on the ring
+     - DROPPED is set on the trailer of the next packet the head forwards,
+       never on the earlier packet's trailer.
    * - MBIST or fuse update while that unit or MBIST runs
      - Refused, REFUSED set.
    * - START before ``sts_repair_done``

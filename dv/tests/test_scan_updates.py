@@ -205,6 +205,8 @@ async def test_host_update_in_stream(dut):
     problems = []
     if not bench.queue:
         problems.append("stimulus: the stream had ended when the update was shifted in")
+    # the update crosses to clk on TCK edges, so TCK keeps running while the stream goes on
+    await jtag.idle(24)
     await finish(bench)
     pause_problems(stream, update_cycle, dut._log)
     await jtag.idle(24)
@@ -487,13 +489,7 @@ async def test_update_meets_header(dut):
 
 
 # cocotb tests that fail on the current design, with the reason
-KNOWN_FAILURES = {
-    "test_host_update_in_stream": "a host-segment update shifted in while packets stream is applied only once the "
-                                  "pads run dry, not at the next packet boundary",
-    "test_update_across_length_error": "a host-segment update arriving inside a PATTERN with a wrong length is "
-                                       "applied during the hunt, before the pads reach the end of that packet as "
-                                       "its header counts it",
-}
+KNOWN_FAILURES = {}
 
 
 @pytest.mark.parametrize("num_nodes", [2])
@@ -502,8 +498,9 @@ def test_scan_updates(num_nodes):
                testcase=cocotb_tests(globals(), leave_out=KNOWN_FAILURES))
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
-    for case, reason in KNOWN_FAILURES.items()])
-def test_scan_updates_known(case):
-    run_known_failure("test_scan_updates", "tb_n2", case, num_nodes=2)
+if KNOWN_FAILURES:
+    @pytest.mark.parametrize("case", [
+        pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
+        for case, reason in KNOWN_FAILURES.items()])
+    def test_scan_updates_known(case):
+        run_known_failure("test_scan_updates", "tb_n2", case, num_nodes=2)

@@ -4,7 +4,9 @@ module fr_host_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic in_valid,
     input logic in_ready,
+    input logic [31:0] in_data,
     input logic out_valid,
     input logic rh_valid,
     input logic rh_sop,
@@ -41,7 +43,10 @@ module fr_host_chk #(
     input logic tail_eop,
     input logic [15:0] tail_length,
     input logic tail_skid_valid,
-    input logic tail_push_second
+    input logic tail_push_second,
+    input logic tail_packed,
+    input logic [5:0] tail_take_bits,
+    input logic [31:0] rt_data
 );
 
   `include "fr_pkt.vh"
@@ -181,11 +186,54 @@ module fr_host_chk #(
   a_quiet_no_traffic :
   assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !rh_valid && !hold_armed_q);
 
-  // A head left inside a packet with nothing buffered gets words while an
-  // update waits, or the update is never applied.
+  // Pad framing by the header lengths, with a word that fails the CRC-8 or
+  // the opcode and flags check taken as a packet of one word. The head is
+  // quiet for an update only at a boundary of this framing.
+  function automatic logic pad_header_ok(input logic [31:0] word);
+    logic [7:0] crc;
+    logic [3:0] opcode;
+    logic [3:0] flags;
+    crc = FR_CRC8_INIT;
+    for (int i = 31; i >= 8; i--) begin
+      crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ word[i]) ? FR_CRC8_POLY : 8'h00);
+    end
+    opcode = word[FR_HDR_OP_LSB+:FR_HDR_OP_W];
+    flags  = word[FR_HDR_FLAGS_LSB+:FR_HDR_FLAGS_W];
+    return (crc == word[7:0]) && (opcode >= FR_OP_CONFIG) && (opcode <= FR_OP_CLEAR) &&
+        ((flags & ~((opcode == FR_OP_PATTERN) ? FR_FLAGS_PATTERN_MASK : 4'b0000)) == 4'b0000);
+  endfunction
+
+  logic pad_open_q;
+  logic [16:0] pad_left_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_open_q <= 1'b0;
+      pad_left_q <= '0;
+    end else if (in_valid && in_ready) begin
+      if (!pad_open_q) begin
+        pad_open_q <= pad_header_ok(in_data);
+        pad_left_q <= {1'b0, in_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]} + 17'd1;
+      end else begin
+        pad_left_q <= pad_left_q - 17'd1;
+        if (pad_left_q == 17'd1) pad_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_quiet_pad_boundary :
+  assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !pad_open_q);
+
+  // The tail packs paced frames without masking, so every bit of a packed ring
+  // word outside its frame must arrive as zero.
+  a_tail_outside_frame_zero :
+  assert property (@(posedge clk) disable iff (!checking)
+      tail_packed && (tail_take_bits < 6'd32) |-> (rt_data >> tail_take_bits) == '0);
+
+  // A head left inside a packet with nothing buffered and no word coming gets
+  // words while an update waits, or the update is never applied.
   a_update_no_starve :
   assert property (@(posedge clk) disable iff (!checking)
-      update_stop && head_starved && queue_empty |=> in_ready);
+      update_stop && head_starved && queue_empty && !(in_valid && in_ready) |=> in_ready);
 
   // segment read view
   a_seg_view :
@@ -255,10 +303,13 @@ bind fr_host fr_host_chk #(
     .fifo_count_q    (u_in.fifo_count_q),
     .in_word_valid_q (u_in.in_word_valid_q),
     .fifo_pop        (u_in.queue_pop),
+    .queue_empty     (u_in.buffer_empty),
     .tail_push       (u_tail.out_load),
     .tail_sop        (u_tail.load_header),
     .tail_eop        (u_tail.load_trailer),
     .tail_length     (u_tail.load_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]),
     .tail_skid_valid (u_tail.skid_valid_q),
-    .tail_push_second(u_tail.push_second)
+    .tail_push_second(u_tail.push_second),
+    .tail_packed     (u_tail.rt_packed),
+    .tail_take_bits  (u_tail.take_bits)
 );

@@ -151,10 +151,10 @@ module fr_host (
   wire [FR_WORD_W-1:0] queue_word;
   wire queue_crc_ok;
   wire queue_format_ok;
-  wire queue_empty;
   wire update_stop;
   wire head_idle;
   wire head_starved;
+  wire pad_boundary;
 
   fr_host_in u_in (
       .clk            (clk),
@@ -167,10 +167,9 @@ module fr_host (
       .queue_word     (queue_word),
       .queue_crc_ok   (queue_crc_ok),
       .queue_format_ok(queue_format_ok),
-      .queue_empty    (queue_empty),
       .stop_request   (update_stop),
-      .head_idle      (head_idle),
-      .head_starved   (head_starved)
+      .head_starved   (head_starved),
+      .pad_boundary   (pad_boundary)
   );
 
   // length check against the geometry
@@ -258,6 +257,7 @@ module fr_host (
   wire host_force_unconfigured;
   wire inflight_empty;
   wire drop_advance;
+  reg dropped_q;
   wire resync_d;
   wire unconfigured_d;
 
@@ -372,11 +372,14 @@ module fr_host (
   end
 
   // The ring trailer carries the head state after its packet in the status
-  // field, which the tail copies into the returned trailer.
+  // field, which the tail copies into the returned trailer. DROPPED covers the
+  // drops since the previous forwarded trailer and the packet's own CRC-16
+  // failure, so it follows packet order and not the time a trailer returns.
   reg [FR_WORD_W-1:0] trailer_word;
   always @(*) begin
     trailer_word = {FR_WORD_W{1'b0}};
     trailer_word[FR_TRL_CRC_LSB+:FR_TRL_CRC_W] = word_data_q[FR_TRL_CRC_LSB+:FR_TRL_CRC_W];
+    trailer_word[FR_TRL_STS_LSB+FR_TST_DROPPED] = dropped_q || drop_advance;
     trailer_word[FR_TRL_STS_LSB+FR_TST_RESYNC] = resync_d;
     trailer_word[FR_TRL_STS_LSB+FR_TST_UNCONFIGURED] = unconfigured_d;
   end
@@ -575,7 +578,7 @@ module fr_host (
   wire trailer_emit = emit && emit_eop;
   assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
   assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
-  wire host_quiet_int = head_idle && queue_empty && update_stop && !hold_armed_q && inflight_empty;
+  wire host_quiet_int = head_idle && pad_boundary && update_stop && !hold_armed_q && inflight_empty;
   wire payload_step = take && (words_left_q != {FR_HDR_LEN_W{1'b0}});
   wire crc_step = (take && (state_q == ST_HEADER)) || payload_step;
 
@@ -587,6 +590,7 @@ module fr_host (
       resync_q <= 1'b0;
       hunting_q <= 1'b0;
       hold_armed_q <= 1'b0;
+      dropped_q <= 1'b0;
       words_left_q <= {FR_HDR_LEN_W{1'b0}};
       packet_opcode_q <= {FR_HDR_OP_W{1'b0}};
       packet_capture_q <= 1'b0;
@@ -607,6 +611,8 @@ module fr_host (
       end else if (hunt_end) begin
         hunting_q <= 1'b0;
       end
+
+      dropped_q <= (dropped_q || drop_advance) && !trailer_emit;
 
       if (arm_hold) begin
         hold_armed_q <= 1'b1;
@@ -772,7 +778,6 @@ module fr_host (
       .out_data      (out_data),
       .cap_start     (cap_start),
       .cap_fault     (cap_fault),
-      .drop_event    (drop_advance),
       .trailer_out   (trailer_out)
   );
 

@@ -17,10 +17,9 @@ module fr_host_in (
     queue_word,
     queue_crc_ok,
     queue_format_ok,
-    queue_empty,
     stop_request,
-    head_idle,
-    head_starved
+    head_starved,
+    pad_boundary
 );
 
   `include "fr_pkt.vh"
@@ -43,12 +42,11 @@ module fr_host_in (
   output wire [FR_WORD_W-1:0] queue_word;
   output wire queue_crc_ok;
   output wire queue_format_ok;
-  output wire queue_empty;
 
   // update stop
   input wire stop_request;
-  input wire head_idle;
   input wire head_starved;
+  output wire pad_boundary;
 
   function [FR_HDR_CRC_W-1:0] header_crc;
     input [FR_WORD_W-FR_HDR_LEN_LSB-1:0] bits;
@@ -100,7 +98,10 @@ module fr_host_in (
   // Pad framing, as it stands before the registered word: whether a packet is
   // open on the pads and how many of its payload words are still due before
   // the trailer. A word that fails the header checks is framed as a one-word
-  // packet, the way the head hunts through it.
+  // packet, the way the head hunts through it. The framing follows the pad
+  // headers alone and is never realigned to the head, because an update must
+  // wait for the end of a packet that the head hunts through after a length
+  // error.
   reg frame_open_q;
   reg [FR_HDR_LEN_W-1:0] frame_left_q;
   wire frame_header_ok = in_crc_ok && in_format_ok;
@@ -139,10 +140,14 @@ module fr_host_in (
   end
 
   // The head framing can part from the pad framing after a length error, so a
-  // head left inside a packet with nothing buffered takes words regardless.
+  // head left inside a packet with nothing buffered takes words one at a time
+  // regardless. A word taken now feeds it, so the pads stop behind that word
+  // and the head gets no header beyond its own boundary. The update is applied
+  // only once both framings are at a boundary.
   wire boundary_next = in_take ? due_one : due_none;
   wire buffer_empty = fifo_empty && !in_word_valid_q;
-  wire pad_stop = stop_request && boundary_next && !(head_starved && buffer_empty);
+  wire head_wants = head_starved && buffer_empty && !in_take;
+  wire pad_stop = stop_request && boundary_next && !head_wants;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,8 +162,6 @@ module fr_host_in (
       end else begin
         frame_left_q <= frame_left_q - 1'b1;
       end
-    end else if (buffer_empty && head_idle) begin
-      frame_open_q <= 1'b0;
     end
   end
 
@@ -187,6 +190,6 @@ module fr_host_in (
   assign queue_word = fifo_q[0][FR_WORD_W-1:0];
   assign queue_crc_ok = fifo_q[0][FR_WORD_W];
   assign queue_format_ok = fifo_q[0][FR_WORD_W+1];
-  assign queue_empty = buffer_empty;
+  assign pad_boundary = buffer_empty && !frame_open_q;
 
 endmodule

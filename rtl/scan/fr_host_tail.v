@@ -18,7 +18,6 @@ module fr_host_tail (
     out_data,
     cap_start,
     cap_fault,
-    drop_event,
     trailer_out
 );
 
@@ -50,8 +49,7 @@ module fr_host_tail (
   output wire cap_start;
   input wire cap_fault;
 
-  // trailer status
-  input wire drop_event;
+  // packets out
   output wire trailer_out;
 
   // packet fields at the header
@@ -220,7 +218,6 @@ module fr_host_tail (
   // after the packet into the status field of the ring trailer, and the tail
   // adds the rest.
   reg [FR_TRL_CRC_W-1:0] crc_q;
-  reg dropped_q;
   reg fault_q;
   reg out_valid_q;
   reg out_header_q;
@@ -243,7 +240,7 @@ module fr_host_tail (
     status = {FR_TRL_STS_W{1'b0}};
     status[FR_TST_COMMIT] = load_commit;
     status[FR_TST_CRC_ERR] = !load_commit;
-    status[FR_TST_DROPPED] = dropped_q;
+    status[FR_TST_DROPPED] = load_data[FR_TRL_STS_LSB+FR_TST_DROPPED];
     status[FR_TST_RESYNC] = load_data[FR_TRL_STS_LSB+FR_TST_RESYNC];
     status[FR_TST_UNCONFIGURED] = load_data[FR_TRL_STS_LSB+FR_TST_UNCONFIGURED];
     status[FR_TST_CAP_FAULT] = fault_q;
@@ -252,14 +249,12 @@ module fr_host_tail (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_q <= FR_CRC16_INIT;
-      dropped_q <= 1'b0;
       fault_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_header_q <= 1'b0;
       out_trailer_q <= 1'b0;
     end else begin
       crc_q <= crc_live;
-      dropped_q <= drop_event || (dropped_q && !trailer_out);
       fault_q <= cap_fault || (fault_q && !trailer_out);
       out_valid_q <= out_load;
       out_header_q <= out_load && load_header;
