@@ -415,3 +415,92 @@ reference that acts one record late.
        waits until every domain has finished its handshake or is dead.
      - none yet; needs a ``test_scan_capture`` case with a host update during
        a slow acknowledge fall, checking when ``in_ready`` rises
+   * - C17
+     - A PATTERN header loses one bit of its length field, so the head drops
+       it, goes unconfigured and hunts through the payload. Its third payload
+       word happens to read as a MASK header of 40 words with a good CRC-8
+       (any 32-bit value is a legal payload word). An unconfigured head skips
+       that MASK by its header length, which it does not check, so the skip
+       runs over the rest of the PATTERN, the CONFIG that the tester sends to
+       recover and the packets behind it, and none of them comes back. About
+       one random word in 6,500 reads as a MASK, PATTERN or FLUSH header with
+       legal flags. With 16 nodes of 8 bits and 262 frames (1,050-word
+       PATTERNs) the model loses the recovery CONFIG after 61 of 400 lost
+       PATTERN headers, and one skip can take 65,536 words. A ``clk`` reset
+       in the middle of a packet, with the pads still sending, starts the same
+       hunt, and a host update that waits for the skip to end waits until
+       enough words have come.
+     - high
+     - None yet.
+     - ``test_design_review``: ``test_hunt_meets_mask_alias`` (strict
+       expected failure)
+   * - C18
+     - A PATTERN header loses one bit and the hunt meets a payload word that
+       reads as a STATUS header of 3,000 words with a good CRC-8. The head
+       drops it for its length and hunts on, and the CONFIG behind it
+       recovers the head. The pads find boundaries from header lengths, so
+       they count a packet of 3,002 words from that word. Once the tester has
+       sent its packets whole and stopped, a host or capture update waits
+       for words that never come and PENDING stays 1. While the stream runs
+       the update is applied up to 3,000 words late, inside packets that the
+       tester counts as later ones. A CONFIG or CLEAR word, or any wrong
+       length found by a hunt after a length error, does the same. The table
+       of requests that meet applies the update at once, since no packet is
+       in flight. The design, whose pad framing follows the pad headers
+       alone, keeps PENDING at 1.
+     - medium
+     - None yet.
+     - ``test_design_review``: ``test_update_after_status_alias`` (strict
+       expected failure)
+   * - C19
+     - SETTLE is 1 and a capture update that sets it to 3 waits behind a
+       packet. A second update writes SETTLE back to 1. The table of requests
+       that meet says the later replaces the earlier, so SETTLE stays 1. The
+       section on TCK updates ignores an update that leaves every field at
+       its current value and keeps the pending one, so SETTLE becomes 3. The
+       two rules meet whenever a later update restores the values in effect,
+       and the tester then has no way to withdraw a pending change. The
+       design applies 3.
+     - low
+     - None yet.
+     - ``test_design_review``: ``test_second_capture_update_restores_field``
+       (strict expected failure)
+   * - C20
+     - A fresh memory at least 6 bits wide gets records for row 0 (column
+       3), row 2 (columns 2 and 4), row 3 (columns 0 and 3) and row 6
+       (columns 0 and 5), the last in the ``mb_step_end`` cycle. Its round,
+       one cycle after the step end, decides nothing. The rounds with no
+       record then give column 0 by the overflow rule (cycle 2), spare row 0
+       to row 2 (cycle 3), column 3 (cycle 4) and spare row 1 to row 6 (cycle
+       5), and the round that decides nothing comes in cycle 6, while the
+       BIRA section puts the last round at most 5 cycles after the step end.
+       The bound of 38 cycles on ``br_done`` still holds, because a fifth
+       round with no record comes only when all four spares went in the
+       rounds before it, and the final allocation then takes one cycle.
+       Of 100,000 random record sequences on an 8-row memory, 259 need the
+       fifth round. No sequence of 300,000 (default and no-row builds, with
+       old skips, spare rows, bad bits and spare hits) gave an optimistic
+       result against the exhaustive allocator.
+     - low
+     - The BIRA section now puts that round at most 6 cycles after the step
+       end when the rounds before it gave out all four spares, and bounds
+       ``br_done`` at 39 cycles (6 plus 30 plus 3) instead of 38.
+     - ``test_bira_unit``: ``test_bira_directed``, case "four spares decided
+       after the end cycle" in every group, status and repair equal to the
+       model and ``br_done`` within the specified 64 cycles
+   * - C21
+     - Two STATUS packets with bad CRC-16s are offered back to back after an
+       idle gap, and a drop-counter clear crosses to ``clk`` so that it meets
+       the first header. The table of requests that meet takes a packet whose
+       header the pads give in the cycle an update arrives whole before the
+       update, so the clear finds at most one drop after it, or two if the
+       header was held. The design takes the first header, holds the pads
+       for one cycle, applies the clear inside the packet and then takes the
+       rest, and both drops count after the clear. A capture update or
+       FORCE_UNCONFIGURED would be applied the same way between a PATTERN
+       header and its payload. Delays one to four cycles earlier pause the
+       pads after the first trailer for 9 cycles, as specified.
+     - medium
+     - None yet.
+     - ``test_design_review``: ``test_update_meets_back_to_back_pair`` (strict
+       expected failure)
