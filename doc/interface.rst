@@ -1150,6 +1150,14 @@ OTP interface
    * - Both
      - ``otp_prog`` and ``otp_sense`` are never high together, and there is at
        least one idle cycle between operations.
+   * - Idle
+     - After every reset ``otp_addr`` and ``otp_bit`` are 0 until the first
+       operation. They change only in the cycle before a strobe rises, so
+       between operations they keep the values of the last one.
+
+This keeps the inputs of the macro known and quiet whenever it is idle, from
+power-up on. A PULSE of 0 is a program operation with no strobe, and it must
+leave ``otp_addr`` and ``otp_bit`` unchanged as well.
 
 TAP and segment network
 -----------------------

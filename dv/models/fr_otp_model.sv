@@ -48,6 +48,9 @@ module fr_otp_model (
   reg [4:0] op_bit;
   reg op_bad_addr;
   reg op_repulse;
+  reg [6:0] idle_addr;
+  reg [4:0] idle_bit;
+  reg idle_moved;
   integer prog_len;
   integer sense_len;
   integer w;
@@ -75,6 +78,9 @@ module fr_otp_model (
     op_bit = 5'd0;
     op_bad_addr = 1'b0;
     op_repulse = 1'b0;
+    idle_addr = 7'd0;
+    idle_bit = 5'd0;
+    idle_moved = 1'b0;
     prog_len = 0;
     sense_len = 0;
     rdata = 32'd0;
@@ -150,6 +156,22 @@ module fr_otp_model (
         rdata <= fuse[op_addr] & ~weak_bits[op_addr];
       end
     end
+
+    // Idle lines. Address and bit may only move in the cycle before a strobe
+    // rises. The model sees no reset, so a return of both to zero is taken as
+    // one and allowed, also right after the setup cycle of an operation.
+    if (idle_moved && !(prog && !prog_q) && !(sense && !sense_q) && ((addr != 7'd0) || (bit_ != 5'd0))) begin
+      err_addr_change = err_addr_change + 1;
+      if (verbose) $display("%t fr_otp_model: address or bit moved with no operation", $time);
+    end
+    if ((prog_q && !prog) || (sense_q && !sense)) begin
+      idle_addr = addr;
+      idle_bit  = bit_;
+    end else if (!prog && !sense && (addr == 7'd0) && (bit_ == 5'd0)) begin
+      idle_addr = 7'd0;
+      idle_bit  = 5'd0;
+    end
+    idle_moved = !prog && !sense && !prog_q && !sense_q && ((addr != idle_addr) || (bit_ != idle_bit));
 
     prog_q  = prog;
     sense_q = sense;

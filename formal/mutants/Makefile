@@ -11,28 +11,26 @@ EQY ?= eqy
 SBY ?= sby
 export TMPDIR := /tmp
 
-# M17 and M19 are not decided (M17 differs at fr_host's own ports unless the
-# ring returns only what the head sent); their targets stay for further work
-# and are not part of all.
 # M36 is not equivalent (the bit index drives otp_bit, which shows the
-# reset value until the first operation), so its target expects a difference.
+# reset value until the first operation), so its target expects a difference;
+# the OTP model of the testbench catches it.
 # M11 and M23 are not equivalent at the ports of fr_mbist (both registers drive
 # a port directly, so the reset value shows on mb_rd2_en or mb_rd2_row until
 # the first clock edge after reset), so their targets expect a difference.
 # The values are not used outside the unit, because the compare in fr_coll
 # is also qualified by mb_test, which stays low until the first START. Showing
 # that needs fr_coll and fr_grp inside the miter.
-# M31 is not decided. fr_node clocks most of its registers through latch
-# clock gates, on which the sby strategy stops with an error (xprop takes no
-# gated clock), and with the gates turned into global-clock logic even an
-# unchanged copy is reported different (M31-identity), so its targets are not
-# part of all.
-PROVED := M26
+# M17, M19 and M31 are proved by k-induction on hand-written miters of two
+# copies, with every register of the two copies asserted equal except the
+# few that the mutant may leave apart, and each of those tied to the state in
+# which it is not read. Both copies start in reset, with the registers that
+# have no reset starting at any value that is the same in both.
+PROVED := M26 M17 M19 M31
 DIFFERENT := M11 M23 M36
-OPEN := M17 M19 M31 M31-control M31-identity
-CONTROLS := M17-control M19-control M26-control M26-gating M36-control M36-identity M11-identity
+CONTROLS := M26-control M26-gating M36-control M36-identity M11-identity \
+  M17-control M17-free M19-control host-identity M31-control M31-identity
 
-.PHONY: all controls clean $(PROVED) $(DIFFERENT) $(OPEN) $(CONTROLS)
+.PHONY: all controls clean $(PROVED) $(DIFFERENT) $(CONTROLS)
 
 all: $(PROVED) $(DIFFERENT) controls
 	@echo "eqy: $(words $(PROVED)) mutants proved equivalent, $(words $(DIFFERENT)) shown different, $(words $(CONTROLS)) controls caught"
@@ -94,40 +92,59 @@ M36 M36-control M36-identity:
 	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
 	  grep -q "$(OTP_EXPECT)" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
 
-# fr_node: eqy over the flattened unit, with the clock gates turned into
-# global-clock logic. Not decided yet, see the note at OPEN. The identity run
-# compares an unchanged copy and must pass before the other two mean anything.
-# The control sets the CONFIG packet flag at reset.
+# fr_node: sby miter of two copies (fr_node_miter.sv). The clock gate
+# wrapper is replaced by fr_cg_enable.v and fr_cg_enable.tcl, which turn the
+# gated flops into flops with an enable on clk, and nothing else is changed.
+# M31 is proved with its three registers kept apart, the identity run proves
+# an unchanged copy with every register matched, and the control (the CONFIG
+# packet flag set by reset) must show a difference at the ports within the
+# bounded run.
+M31: NODE_TASK := prove_mask
 M31: NODE_ARGS := --id M31
-M31: NODE_EXPECT := DONE (PASS, rc=0)
-M31-control: NODE_ARGS := --file rtl/scan/fr_node.v --edit "pkt_config_q <= 1'b0;" "pkt_config_q <= 1'b1;"
-M31-control: NODE_EXPECT := partitions not equivalent
+M31: NODE_EXPECT := PASS
+M31-identity: NODE_TASK := prove_same
 M31-identity: NODE_ARGS := --file rtl/scan/fr_node.v --edit "pkt_mask_q <= 1'b0;" "pkt_mask_q <= 1'b0;"
-M31-identity: NODE_EXPECT := DONE (PASS, rc=0)
+M31-identity: NODE_EXPECT := PASS
+M31-control: NODE_TASK := bmc
+M31-control: NODE_ARGS := --file rtl/scan/fr_node.v --edit "pkt_config_q <= 1'b0;" "pkt_config_q <= 1'b1;"
+M31-control: NODE_EXPECT := FAIL
 
-M31 M31-control M31-identity:
+M31 M31-identity M31-control:
 	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
-	$(PYTHON) mutate.py $(NODE_ARGS) --out $(BUILD)/$@/mutant/fr_node.v
-	cp fr_node_m31.eqy $(BUILD)/$@/run.eqy
-	cd $(BUILD)/$@ && $(EQY) -f run.eqy > eqy.log 2>&1; \
-	  grep -q "$(NODE_EXPECT)" $(BUILD)/$@/eqy.log || { tail -20 $(BUILD)/$@/eqy.log; exit 1; }
+	$(PYTHON) mutate.py $(NODE_ARGS) --rename fr_node fr_node_mutant --out $(BUILD)/$@/mutant/fr_node_mutant.v
+	cp fr_node_miter.sby $(BUILD)/$@/run.sby
+	cd $(BUILD)/$@ && $(SBY) -f run.sby $(NODE_TASK) > sby.log 2>&1; \
+	  grep -q "^$(NODE_EXPECT)" $(BUILD)/$@/run_$(NODE_TASK)/status || { tail -20 $(BUILD)/$@/sby.log; exit 1; }
 
-# fr_host: a miter of the two copies under SymbiYosys. M17 needs the ring
-# assumption in fr_host_miter.sv, M19 runs with the ring tail free. Neither
-# proof is decided within the 180 s limit of the prove task yet, so both
-# targets fail.
-M17: HOST_TASK := ring_prove
+# fr_host: sby miter of two copies with NUM_NODES = 2 (fr_host_miter.sv), with
+# the same clock gate replacement. M19 runs with the ring tail free. M17 needs
+# the ring environment RING_RETURN, in which the tail receives every word the
+# head sent, two cycles later, with the same sideband, header and trailer and
+# any payload data, and nothing else. The stages reset with the host. Without
+# it M17 does differ, because a CONFIG header arriving at the tail before the
+# head has sent one loads the frame width, and M17-free shows that. The
+# controls clear the unconfigured flag at reset on top of the mutant, which
+# must show a difference at the ports in the same environment.
+M17: HOST_TASK := prove_bits
 M17: HOST_ARGS := --id M17
-M19: HOST_TASK := prove
+M17: HOST_EXPECT := PASS
+M19: HOST_TASK := prove_length
 M19: HOST_ARGS := --id M19
+M19: HOST_EXPECT := PASS
+host-identity: HOST_TASK := prove_same
+host-identity: HOST_ARGS := --file rtl/scan/fr_host.v --edit "geo_bits_q <= {FR_FRAME_W_W{1'b0}};" "geo_bits_q <= {FR_FRAME_W_W{1'b0}};"
+host-identity: HOST_EXPECT := PASS
+M17-free: HOST_TASK := bmc
+M17-free: HOST_ARGS := --id M17
+M17-free: HOST_EXPECT := FAIL
 M17-control: HOST_TASK := ring_bmc
 M17-control: HOST_ARGS := --id M17 --edit "unconfigured_q <= 1'b1;" "unconfigured_q <= 1'b0;"
+M17-control: HOST_EXPECT := FAIL
 M19-control: HOST_TASK := bmc
 M19-control: HOST_ARGS := --id M19 --edit "unconfigured_q <= 1'b1;" "unconfigured_q <= 1'b0;"
-M17 M19: HOST_EXPECT := PASS
-M17-control M19-control: HOST_EXPECT := FAIL
+M19-control: HOST_EXPECT := FAIL
 
-M17 M19 M17-control M19-control:
+M17 M19 host-identity M17-free M17-control M19-control:
 	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
 	$(PYTHON) mutate.py $(HOST_ARGS) --rename fr_host fr_host_mutant --out $(BUILD)/$@/mutant/fr_host_mutant.v
 	cp fr_host_miter.sby $(BUILD)/$@/run.sby

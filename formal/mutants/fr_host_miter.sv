@@ -6,11 +6,11 @@ module fr_host_miter #(
     input wire        rst_in_n,
     input wire        in_valid,
     input wire [31:0] in_data,
-    input wire        rt_valid,
-    input wire        rt_sop,
-    input wire        rt_eop,
-    input wire        rt_commit,
-    input wire [31:0] rt_data,
+    input wire        tail_valid,
+    input wire        tail_sop,
+    input wire        tail_eop,
+    input wire        tail_commit,
+    input wire [31:0] tail_data,
     input wire        cap_done,
     input wire        cap_fault,
     input wire        cap_upd_pending,
@@ -50,6 +50,59 @@ module fr_host_miter #(
   wire [63:0] gate_seg_host_rd;
   wire        gate_host_unconfigured;
   wire        gate_host_resync;
+
+  // Ring tail. Without RING_RETURN it is a free input. With it, the ring is
+  // NUM_NODES register stages that return every word the head sent, with the
+  // same sideband, header and trailer, and any payload data (nodes overwrite
+  // their slots and STATUS words). The stages reset with the host.
+  wire        rt_valid;
+  wire        rt_sop;
+  wire        rt_eop;
+  wire        rt_commit;
+  wire [31:0] rt_data;
+
+`ifdef RING_RETURN
+  reg [NUM_NODES-1:0] ring_valid_q;
+  reg [NUM_NODES-1:0] ring_sop_q;
+  reg [NUM_NODES-1:0] ring_eop_q;
+  reg [NUM_NODES-1:0] ring_commit_q;
+  reg [31:0] ring_data_q[0:NUM_NODES-1];
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_valid_q  <= {NUM_NODES{1'b0}};
+      ring_sop_q    <= {NUM_NODES{1'b0}};
+      ring_eop_q    <= {NUM_NODES{1'b0}};
+      ring_commit_q <= {NUM_NODES{1'b0}};
+    end else begin
+      ring_valid_q  <= {ring_valid_q[NUM_NODES-2:0], gold_rh_valid};
+      ring_sop_q    <= {ring_sop_q[NUM_NODES-2:0], gold_rh_sop};
+      ring_eop_q    <= {ring_eop_q[NUM_NODES-2:0], gold_rh_eop};
+      ring_commit_q <= {ring_commit_q[NUM_NODES-2:0], gold_rh_commit};
+    end
+  end
+
+  always @(posedge clk) begin
+    ring_data_q[0] <= gold_rh_data;
+    for (n = 1; n < NUM_NODES; n = n + 1) ring_data_q[n] <= ring_data_q[n-1];
+  end
+
+  wire ring_payload = ring_valid_q[NUM_NODES-1] && !ring_sop_q[NUM_NODES-1] && !ring_eop_q[NUM_NODES-1];
+
+  assign rt_valid  = ring_valid_q[NUM_NODES-1];
+  assign rt_sop    = ring_sop_q[NUM_NODES-1];
+  assign rt_eop    = ring_eop_q[NUM_NODES-1];
+  assign rt_commit = ring_commit_q[NUM_NODES-1];
+  assign rt_data   = ring_payload ? tail_data : ring_data_q[NUM_NODES-1];
+  wire unused_tail = ^{tail_valid, tail_sop, tail_eop, tail_commit};
+`else
+  assign rt_valid  = tail_valid;
+  assign rt_sop    = tail_sop;
+  assign rt_eop    = tail_eop;
+  assign rt_commit = tail_commit;
+  assign rt_data   = tail_data;
+`endif
 
   fr_host #(
       .NUM_NODES(NUM_NODES)
@@ -115,18 +168,178 @@ module fr_host_miter #(
       .host_resync      (gate_host_resync)
   );
 
-`ifdef RING_RETURN
-  // The ring only returns what the head sent, so a CONFIG header can reach
-  // the tail only after the head has sent one since reset.
-  reg head_sent_config;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) head_sent_config <= 1'b0;
-    else if (gold_rh_valid && gold_rh_sop && (gold_rh_data[31:28] == 4'd1)) head_sent_config <= 1'b1;
+  // Both copies start from the same state. Registers with a reset take
+  // their reset values, the others any value as long as it is the same.
+  wire same_unreset =
+      (u_gold.crc_q == u_gate.crc_q) &&
+      (u_gold.rh_data_q == u_gate.rh_data_q) &&
+      (u_gold.word_crc_ok_q == u_gate.word_crc_ok_q) &&
+      (u_gold.word_data_q == u_gate.word_data_q) &&
+      (u_gold.word_format_ok_q == u_gate.word_format_ok_q) &&
+      (u_gold.cfg_store_q[0] == u_gate.cfg_store_q[0]) &&
+      (u_gold.cfg_store_q[1] == u_gate.cfg_store_q[1]) &&
+      (u_gold.u_cfg.bad_s1 == u_gate.u_cfg.bad_s1) &&
+      (u_gold.u_cfg.enabled_s1 == u_gate.u_cfg.enabled_s1) &&
+      (u_gold.u_cfg.frames_s1 == u_gate.u_cfg.frames_s1) &&
+      (u_gold.u_cfg.hold_product_q == u_gate.u_cfg.hold_product_q) &&
+      (u_gold.u_cfg.mul_bits_q == u_gate.u_cfg.mul_bits_q) &&
+      (u_gold.u_cfg.mul_stride_q == u_gate.u_cfg.mul_stride_q) &&
+      (u_gold.u_cfg.product_q == u_gate.u_cfg.product_q) &&
+      (u_gold.u_cfg.warmup_s1 == u_gate.u_cfg.warmup_s1) &&
+      (u_gold.u_cfg.width_s1 == u_gate.u_cfg.width_s1) &&
+      (u_gold.u_in.in_word_q == u_gate.u_in.in_word_q) &&
+      (u_gold.u_in.fifo_q[0] == u_gate.u_in.fifo_q[0]) &&
+      (u_gold.u_in.fifo_q[1] == u_gate.u_in.fifo_q[1]) &&
+      (u_gold.u_in.fifo_q[2] == u_gate.u_in.fifo_q[2]) &&
+      (u_gold.u_pack.window_q[0] == u_gate.u_pack.window_q[0]) &&
+      (u_gold.u_pack.window_q[1] == u_gate.u_pack.window_q[1]) &&
+      (u_gold.u_pack.window_q[2] == u_gate.u_pack.window_q[2]) &&
+      (u_gold.u_tail.out_data_q == u_gate.u_tail.out_data_q) &&
+      (u_gold.u_tail.pack_q == u_gate.u_tail.pack_q) &&
+      (u_gold.u_tail.skid_commit_q == u_gate.u_tail.skid_commit_q) &&
+      (u_gold.u_tail.skid_data_q == u_gate.u_tail.skid_data_q) &&
+      (u_gold.u_tail.skid_header_q == u_gate.u_tail.skid_header_q) &&
+      (u_gold.u_tail.skid_trailer_q == u_gate.u_tail.skid_trailer_q);
+
+  always @* begin
+    if (!started) assume (same_unreset && (u_gold.word_length_ok_q == u_gate.word_length_ok_q));
+  end
+
+`ifdef MATCH_STATE
+  // Strengthening for the induction: every register is the same in both
+  // copies, except for the geometry register under test and the few that
+  // copy it, each kept apart only where the head does not use it.
+  localparam [3:0] ST_PAYLOAD = 4'd2;
+  localparam [3:0] ST_PACK = 4'd3;
+  localparam [3:0] ST_CFG_FWD = 4'd9;
+  localparam [3:0] OP_CONFIG = 4'd1;
+  localparam [3:0] OP_PATTERN = 4'd3;
+
+  wire same_reset =
+      (u_gold.cfg_crc_ok_q == u_gate.cfg_crc_ok_q) &&
+      (u_gold.dropped_q == u_gate.dropped_q) &&
+      (u_gold.fwd_prefix_q == u_gate.fwd_prefix_q) &&
+      (u_gold.fwd_rank_q == u_gate.fwd_rank_q) &&
+      (u_gold.fwd_step_q == u_gate.fwd_step_q) &&
+      (u_gold.geo_enabled_q == u_gate.geo_enabled_q) &&
+      (u_gold.geo_flush_len_q == u_gate.geo_flush_len_q) &&
+      (u_gold.geo_frames_q == u_gate.geo_frames_q) &&
+      (u_gold.geo_hold_word_q == u_gate.geo_hold_word_q) &&
+      (u_gold.geo_pattern_tail_q == u_gate.geo_pattern_tail_q) &&
+      (u_gold.geo_stream_q == u_gate.geo_stream_q) &&
+      (u_gold.hold_armed_q == u_gate.hold_armed_q) &&
+      (u_gold.hold_index_q == u_gate.hold_index_q) &&
+      (u_gold.hunting_q == u_gate.hunting_q) &&
+      (u_gold.packet_capture_q == u_gate.packet_capture_q) &&
+      (u_gold.packet_opcode_q == u_gate.packet_opcode_q) &&
+      (u_gold.resync_q == u_gate.resync_q) &&
+      (u_gold.rh_commit_q == u_gate.rh_commit_q) &&
+      (u_gold.rh_eop_q == u_gate.rh_eop_q) &&
+      (u_gold.rh_sop_q == u_gate.rh_sop_q) &&
+      (u_gold.rh_valid_q == u_gate.rh_valid_q) &&
+      (u_gold.ring_index_q == u_gate.ring_index_q) &&
+      (u_gold.state_q == u_gate.state_q) &&
+      (u_gold.u_cfg.acc_bad_q == u_gate.u_cfg.acc_bad_q) &&
+      (u_gold.u_cfg.acc_bits_q == u_gate.u_cfg.acc_bits_q) &&
+      (u_gold.u_cfg.acc_enabled_q == u_gate.u_cfg.acc_enabled_q) &&
+      (u_gold.u_cfg.acc_frames_q == u_gate.u_cfg.acc_frames_q) &&
+      (u_gold.u_cfg.acc_min_warmup_q == u_gate.u_cfg.acc_min_warmup_q) &&
+      (u_gold.u_cfg.geo_done_q == u_gate.u_cfg.geo_done_q) &&
+      (u_gold.u_cfg.last_s1 == u_gate.u_cfg.last_s1) &&
+      (u_gold.u_cfg.last_s2 == u_gate.u_cfg.last_s2) &&
+      (u_gold.u_cfg.mul_busy_q == u_gate.u_cfg.mul_busy_q) &&
+      (u_gold.u_cfg.mul_step_q == u_gate.u_cfg.mul_step_q) &&
+      (u_gold.u_cfg.word_valid_s1 == u_gate.u_cfg.word_valid_s1) &&
+      (u_gold.u_in.fifo_count_q == u_gate.u_in.fifo_count_q) &&
+      (u_gold.u_in.frame_left_q == u_gate.u_in.frame_left_q) &&
+      (u_gold.u_in.frame_open_q == u_gate.u_in.frame_open_q) &&
+      (u_gold.u_in.in_ready_q == u_gate.u_in.in_ready_q) &&
+      (u_gold.u_in.in_word_valid_q == u_gate.u_in.in_word_valid_q) &&
+      (u_gold.u_pack.frame_word_q == u_gate.u_pack.frame_word_q) &&
+      (u_gold.u_pack.frames_left_q == u_gate.u_pack.frames_left_q) &&
+      (u_gold.u_pack.space_q[0] == u_gate.u_pack.space_q[0]) &&
+      (u_gold.u_pack.space_q[1] == u_gate.u_pack.space_q[1]) &&
+      (u_gold.u_pack.space_q[2] == u_gate.u_pack.space_q[2]) &&
+      (u_gold.u_pack.space_q[3] == u_gate.u_pack.space_q[3]) &&
+      (u_gold.u_pack.window_count_q == u_gate.u_pack.window_count_q) &&
+      (u_gold.u_pack.window_offset_q == u_gate.u_pack.window_offset_q) &&
+      (u_gold.u_status.drop_count_q[0] == u_gate.u_status.drop_count_q[0]) &&
+      (u_gold.u_status.drop_count_q[1] == u_gate.u_status.drop_count_q[1]) &&
+      (u_gold.u_status.drop_count_q[2] == u_gate.u_status.drop_count_q[2]) &&
+      (u_gold.u_status.drop_count_q[3] == u_gate.u_status.drop_count_q[3]) &&
+      (u_gold.u_status.drop_count_q[4] == u_gate.u_status.drop_count_q[4]) &&
+      (u_gold.u_status.drop_count_q[5] == u_gate.u_status.drop_count_q[5]) &&
+      (u_gold.u_status.host_action_q == u_gate.u_status.host_action_q) &&
+      (u_gold.u_status.host_pending_q == u_gate.u_status.host_pending_q) &&
+      (u_gold.u_status.inflight_count_q == u_gate.u_status.inflight_count_q) &&
+      (u_gold.u_tail.config_keep_q == u_gate.u_tail.config_keep_q) &&
+      (u_gold.u_tail.crc_q == u_gate.u_tail.crc_q) &&
+      (u_gold.u_tail.fault_q == u_gate.u_tail.fault_q) &&
+      (u_gold.u_tail.frame_left_q == u_gate.u_tail.frame_left_q) &&
+      (u_gold.u_tail.out_header_q == u_gate.u_tail.out_header_q) &&
+      (u_gold.u_tail.out_trailer_q == u_gate.u_tail.out_trailer_q) &&
+      (u_gold.u_tail.out_valid_q == u_gate.u_tail.out_valid_q) &&
+      (u_gold.u_tail.pack_bits_q == u_gate.u_tail.pack_bits_q) &&
+      (u_gold.u_tail.packet_capture_q == u_gate.u_tail.packet_capture_q) &&
+      (u_gold.u_tail.packet_config_q == u_gate.u_tail.packet_config_q) &&
+      (u_gold.u_tail.packet_paced_q == u_gate.u_tail.packet_paced_q) &&
+      (u_gold.u_tail.skid_valid_q == u_gate.u_tail.skid_valid_q) &&
+      (u_gold.u_tail.tail_bits_q == u_gate.u_tail.tail_bits_q) &&
+      (u_gold.unconfigured_q == u_gate.unconfigured_q) &&
+      (u_gold.word_valid_q == u_gate.word_valid_q) &&
+      (u_gold.words_left_q == u_gate.words_left_q);
+
+  wire unconfigured = u_gold.unconfigured_q;
+  wire [3:0] state = u_gold.state_q;
+  wire same_bits = (u_gold.geo_bits_q == u_gate.geo_bits_q);
+  wire same_pattern_len = (u_gold.geo_pattern_len_q == u_gate.geo_pattern_len_q);
+  wire same_length_ok = (u_gold.word_length_ok_q == u_gate.word_length_ok_q);
+  wire same_tail = (u_gold.packet_tail_q == u_gate.packet_tail_q);
+  wire same_frame_left = (u_gold.u_pack.frame_left_q == u_gate.u_pack.frame_left_q);
+
+  always @* begin
+    assert (same_unreset);
+    assert (same_reset);
+  end
+
+`ifdef GEO_BITS
+  // The frame width is loaded by an accepted CONFIG only, and is read by a
+  // packed PATTERN or FLUSH, the forwarded CONFIG and a CONFIG header coming
+  // back on the ring, all of which need the head configured.
+  wire head_config = u_gold.rh_valid_q && u_gold.rh_sop_q && (u_gold.rh_data_q[31:28] == OP_CONFIG);
+  reg ring_config;
+  integer k;
+  always @* begin
+    ring_config = 1'b0;
+    for (k = 0; k < NUM_NODES; k = k + 1) begin
+      if (ring_valid_q[k] && ring_sop_q[k] && (ring_data_q[k][31:28] == OP_CONFIG)) ring_config = 1'b1;
+    end
   end
 
   always @* begin
-    if (rst_n && rt_valid && rt_sop && (rt_data[31:28] == 4'd1)) assume (head_sent_config);
+    assert (same_pattern_len && same_length_ok);
+    if (!same_bits) assert (unconfigured && (state != ST_PACK) && (state != ST_CFG_FWD));
+    if (!same_bits) assert (!head_config && !ring_config);
+    if (!same_tail) assert (state != ST_PAYLOAD);
+    if (!same_frame_left) assert (state != ST_PACK);
   end
+`elsif GEO_PATTERN_LEN
+  // The pattern length is loaded by an accepted CONFIG only and is checked
+  // against PATTERN headers only while the head is configured. A header
+  // checked against the old length can sit in the decision register across
+  // the accept only as the CONFIG trailer, which is never length-checked.
+  wire word_pattern = (u_gold.word_data_q[31:28] == OP_PATTERN);
+
+  always @* begin
+    assert (same_bits && same_tail && same_frame_left);
+    if (!same_pattern_len) assert (unconfigured);
+    if (!same_length_ok) assert (word_pattern && (unconfigured || (state == ST_CFG_FWD) || !u_gold.word_valid_q));
+  end
+`else
+  always @* begin
+    assert (same_bits && same_pattern_len && same_length_ok && same_tail && same_frame_left);
+  end
+`endif
 `endif
 
   // every output port, every cycle

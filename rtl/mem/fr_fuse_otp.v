@@ -77,8 +77,12 @@ module fr_fuse_otp (
           if (op_start) begin
             state_q <= ST_SETUP;
             prog_mode_q <= prog_allowed;
-            addr_q <= op_addr;
-            bit_q <= op_bit;
+
+            // A pulse of zero raises no strobe, so the macro inputs stay put
+            if (!prog_allowed || (pulse_width != {FR_OTP_PULSE_W{1'b0}})) begin
+              addr_q <= op_addr;
+              bit_q  <= op_bit;
+            end
           end
         end
 
