@@ -539,7 +539,10 @@ mask all-masked, and a PATTERN is not captured. Shifts that already happened
 cannot be undone, so the chains hold uncaptured stimulus. The tester recovers
 from a lost pattern ``n + 1`` by sending ``n - 1`` with the discard-unload
 flag, then MASK as needed and ``n`` and ``n + 1`` again. After a header CRC
-failure it first sends CONFIG.
+failure it first sends CONFIG. The recovery rebuilds the chain contents only
+when every compare node shifts at least its chain length per pattern (C of 16
+or more with the 16-bit chains of the tests), because cells beyond the first C
+keep what the lost sequence left in them.
 
 Six saturating 8-bit drop counters, cleared by the host segment and by a CLEAR
 when its committed trailer leaves the head,
@@ -672,10 +675,19 @@ the pads, the pads take words 3 to 5 and then hold the next header.
 
 Boundaries on the pads are found from the header lengths alone, whatever the
 head makes of the words. A word that fails the header CRC-8 or the opcode and
-flags check counts as a packet of one word, as it does in the head's hunt, and
-a header with a good CRC-8 counts by its length even when the head drops it for
-a wrong length. A header taken in the cycle an update arrives starts a packet
-in flight, which is taken whole.
+flags check counts as a packet of one word, as it does in the head's hunt. So
+does a CONFIG, STATUS or CLEAR header whose length differs from the fixed
+length of its opcode (the node count for CONFIG and STATUS, zero for CLEAR),
+because the head checks these lengths in every state and hunts on from the next
+word. A MASK, PATTERN or FLUSH header with a good CRC-8 counts by its length
+even when the head drops it for a wrong length. A header taken in the cycle an
+update arrives starts a packet in flight, which is taken whole and without a
+pause before the update is applied.
+
+This leaves one case in which an update waits for more than the packet in
+flight. When a hunt meets a payload word that passes as a MASK, PATTERN or
+FLUSH header, the pads count that word by its length, so the update is applied
+only after the pads have taken as many further words as the word claims.
 
 After a length error the head hunts, so its own boundaries can part from those
 on the pads. The update is applied only when both are at a boundary: the pads
@@ -1535,7 +1547,8 @@ Requests that meet
        boundary, as described under TCK updates of the host and capture
        segments.
    * - Host or capture update arriving in the cycle the pads give a header
-     - That packet is in flight and is taken whole before the update.
+     - That packet is in flight and is taken whole, without a pause, before
+       the update.
    * - A drop at the head while an earlier packet's trailer is on the ring
      - DROPPED is set on the trailer of the next packet the head forwards,
        never on the earlier packet's trailer.

@@ -326,10 +326,6 @@ KNOWN_FAILURES = {
     "test_second_capture_update_restores_field": "a second capture update that writes back the values in "
                                                  "effect is ignored, so the first one is applied instead of "
                                                  "the later",
-    "test_update_after_status_alias": "the pads count a STATUS word found by a hunt as a packet of its header "
-                                      "length, so a host update waits for words that never come",
-    "test_update_meets_back_to_back_pair": "a host update arriving as the pads give a header is applied after that "
-                                           "header and before the rest of its packet, with one idle cycle between",
     "test_hunt_meets_mask_alias": "an unconfigured head skips a MASK, PATTERN or FLUSH by its unchecked header "
                                   "length, so a payload word that passes as a header during a hunt swallows the "
                                   "recovery CONFIG",

@@ -187,20 +187,25 @@ module fr_host_chk #(
   assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !rh_valid && !hold_armed_q);
 
   // Pad framing by the header lengths, with a word that fails the CRC-8 or
-  // the opcode and flags check taken as a packet of one word. The head is
-  // quiet for an update only at a boundary of this framing.
+  // the opcode and flags check, or a CONFIG, STATUS or CLEAR of the wrong
+  // length, taken as a packet of one word. The head is quiet for an update only
+  // at a boundary of this framing and with no word taken in that cycle.
   function automatic logic pad_header_ok(input logic [31:0] word);
     logic [7:0] crc;
     logic [3:0] opcode;
     logic [3:0] flags;
+    logic [FR_HDR_LEN_W-1:0] length;
     crc = FR_CRC8_INIT;
     for (int i = 31; i >= 8; i--) begin
       crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ word[i]) ? FR_CRC8_POLY : 8'h00);
     end
     opcode = word[FR_HDR_OP_LSB+:FR_HDR_OP_W];
     flags  = word[FR_HDR_FLAGS_LSB+:FR_HDR_FLAGS_W];
+    length = word[FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
     return (crc == word[7:0]) && (opcode >= FR_OP_CONFIG) && (opcode <= FR_OP_CLEAR) &&
-        ((flags & ~((opcode == FR_OP_PATTERN) ? FR_FLAGS_PATTERN_MASK : 4'b0000)) == 4'b0000);
+        ((flags & ~((opcode == FR_OP_PATTERN) ? FR_FLAGS_PATTERN_MASK : 4'b0000)) == 4'b0000) &&
+        !(((opcode == FR_OP_CONFIG) || (opcode == FR_OP_STATUS)) && (32'(length) != NUM_NODES)) &&
+        !((opcode == FR_OP_CLEAR) && (length != '0));
   endfunction
 
   logic pad_open_q;
@@ -221,7 +226,7 @@ module fr_host_chk #(
   end
 
   a_quiet_pad_boundary :
-  assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !pad_open_q);
+  assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !pad_open_q && !(in_valid && in_ready));
 
   // The tail packs paced frames without masking, so every bit of a packed ring
   // word outside its frame must arrive as zero.

@@ -156,7 +156,9 @@ module fr_host (
   wire head_starved;
   wire pad_boundary;
 
-  fr_host_in u_in (
+  fr_host_in #(
+      .NUM_NODES(NUM_NODES)
+  ) u_in (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (in_valid),

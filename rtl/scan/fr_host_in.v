@@ -24,9 +24,13 @@ module fr_host_in (
 
   `include "fr_pkt.vh"
 
+  parameter NUM_NODES = 16;
+
   localparam IN_DEPTH = 3;
   localparam COUNT_W = 2;
   localparam ENTRY_W = FR_WORD_W + 2;
+  localparam integer NODE_COUNT = NUM_NODES;
+  localparam [FR_HDR_LEN_W-1:0] NODE_WORDS = NODE_COUNT[FR_HDR_LEN_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +64,35 @@ module fr_host_in (
         state = {state[FR_HDR_CRC_W-2:0], 1'b0} ^ (feedback ? FR_CRC8_POLY : {FR_HDR_CRC_W{1'b0}});
       end
       header_crc = state;
+    end
+  endfunction
+
+  // Whether a word on the pads starts a packet framed by its header length.
+  // The fixed lengths of CONFIG, STATUS and CLEAR are checked here because the
+  // head checks them in every state and hunts on from a wrong one.
+  function frames_by_length;
+    input [FR_WORD_W-1:0] word;
+    reg [FR_HDR_OP_W-1:0] opcode;
+    reg [FR_HDR_FLAGS_W-1:0] flags;
+    reg [FR_HDR_LEN_W-1:0] length;
+    reg crc_ok;
+    reg flags_ok;
+    reg length_ok;
+    begin
+      opcode = word[FR_HDR_OP_LSB+:FR_HDR_OP_W];
+      flags = word[FR_HDR_FLAGS_LSB+:FR_HDR_FLAGS_W];
+      length = word[FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
+      crc_ok = (header_crc(word[FR_WORD_W-1:FR_HDR_LEN_LSB]) == word[FR_HDR_CRC_LSB+:FR_HDR_CRC_W]);
+      flags_ok = (opcode == FR_OP_PATTERN) ?
+          ((flags & ~FR_FLAGS_PATTERN_MASK) == {FR_HDR_FLAGS_W{1'b0}}) :
+          (flags == {FR_HDR_FLAGS_W{1'b0}});
+      case (opcode)
+        FR_OP_CONFIG, FR_OP_STATUS: length_ok = (length == NODE_WORDS);
+        FR_OP_CLEAR: length_ok = (length == {FR_HDR_LEN_W{1'b0}});
+        default: length_ok = 1'b1;
+      endcase
+      frames_by_length = crc_ok && (opcode >= FR_OP_CONFIG) && (opcode <= FR_OP_CLEAR) && flags_ok &&
+          length_ok;
     end
   endfunction
 
@@ -97,14 +130,14 @@ module fr_host_in (
 
   // Pad framing, as it stands before the registered word: whether a packet is
   // open on the pads and how many of its payload words are still due before
-  // the trailer. A word that fails the header checks is framed as a one-word
-  // packet, the way the head hunts through it. The framing follows the pad
-  // headers alone and is never realigned to the head, because an update must
-  // wait for the end of a packet that the head hunts through after a length
-  // error.
+  // the trailer. A word that fails the header checks, or a CONFIG, STATUS or
+  // CLEAR header of the wrong length, is framed as a one-word packet, the way
+  // the head hunts through it. The framing follows the pad headers alone and is
+  // never realigned to the head, because an update must wait for the end of a
+  // MASK, PATTERN or FLUSH that the head hunts through after a length error.
   reg frame_open_q;
   reg [FR_HDR_LEN_W-1:0] frame_left_q;
-  wire frame_header_ok = in_crc_ok && in_format_ok;
+  wire frame_header_ok = frames_by_length(in_word_q);
   wire frame_length_zero = (in_length == {FR_HDR_LEN_W{1'b0}});
   wire frame_left_zero = (frame_left_q == {FR_HDR_LEN_W{1'b0}});
   wire frame_left_one = (frame_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
@@ -121,29 +154,33 @@ module fr_host_in (
   wire fifo_empty = (fifo_count_q == {COUNT_W{1'b0}});
 
   // Words still due after the registered word, as flags. The boundary comes
-  // next when none is due, or when the word taken now is the last one. A header
-  // taken now stops the pads for a cycle until its length is known, which only
-  // happens while an update waits.
+  // next when none is due, or when the word taken now is the last one. A word
+  // taken at a boundary is a header, so it is checked straight off the pads to
+  // stop behind it without a pause when it is a packet of one word.
+  wire pad_frames = frames_by_length(in_data);
   reg due_none;
   reg due_one;
   always @(*) begin
     if (!in_word_valid_q) begin
       due_none = !frame_open_q;
-      due_one  = !frame_open_q || frame_left_zero;
+      due_one  = frame_left_zero;
     end else if (!frame_open_q) begin
       due_none = !frame_header_ok;
-      due_one  = !frame_header_ok || frame_length_zero;
+      due_one  = frame_length_zero;
     end else begin
       due_none = frame_left_zero;
-      due_one  = frame_left_zero || frame_left_one;
+      due_one  = frame_left_one;
     end
+    if (due_none) due_one = !pad_frames;
   end
 
   // The head framing can part from the pad framing after a length error, so a
   // head left inside a packet with nothing buffered takes words one at a time
   // regardless. A word taken now feeds it, so the pads stop behind that word
   // and the head gets no header beyond its own boundary. The update is applied
-  // only once both framings are at a boundary.
+  // only once both framings are at a boundary and ready is low, so a header
+  // taken in the cycle the update arrives is framed and its packet taken whole
+  // first.
   wire boundary_next = in_take ? due_one : due_none;
   wire buffer_empty = fifo_empty && !in_word_valid_q;
   wire head_wants = head_starved && buffer_empty && !in_take;
@@ -190,6 +227,6 @@ module fr_host_in (
   assign queue_word = fifo_q[0][FR_WORD_W-1:0];
   assign queue_crc_ok = fifo_q[0][FR_WORD_W];
   assign queue_format_ok = fifo_q[0][FR_WORD_W+1];
-  assign pad_boundary = buffer_empty && !frame_open_q;
+  assign pad_boundary = buffer_empty && !frame_open_q && !in_ready_q;
 
 endmodule
