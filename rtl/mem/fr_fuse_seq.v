@@ -182,6 +182,7 @@ module fr_fuse_seq (
   reg [MEM_COUNT_W-1:0] mem_q;
   reg [MEM_COUNT_W-1:0] count_q;
   reg [MEM_COUNT_W-1:0] remaining_q;
+  reg [MEM_COUNT_W-1:0] pass_used_q;
   reg [FR_REC_SKIP_W-1:0] skip_q;
   reg first_q;
   reg [ARRAY_BIT_W-1:0] pass_bit_q;
@@ -286,6 +287,7 @@ module fr_fuse_seq (
       mem_q <= {MEM_COUNT_W{1'b0}};
       count_q <= {MEM_COUNT_W{1'b0}};
       remaining_q <= {MEM_COUNT_W{1'b0}};
+      pass_used_q <= {MEM_COUNT_W{1'b0}};
       skip_q <= {FR_REC_SKIP_W{1'b0}};
       first_q <= 1'b0;
       pass_bit_q <= {ARRAY_BIT_W{1'b0}};
@@ -449,6 +451,7 @@ module fr_fuse_seq (
             skip_q <= {FR_REC_SKIP_W{1'b0}};
             first_q <= 1'b1;
             remaining_q <= count_q;
+            pass_used_q <= {MEM_COUNT_W{1'b0}};
             pass_bit_q <= records_bit;
             array_bit_q <= records_bit;
             word_valid_q <= 1'b0;
@@ -535,6 +538,7 @@ module fr_fuse_seq (
         ST_CHECK: begin
           if (PROGRAMMING) begin
             if (!header_ok || !crc_ok) prog_err_q <= 1'b1;
+            if (nonblank_q) pass_used_q <= count_q - remaining_q + 1'b1;
             mem_q <= mem_q + 1'b1;
             remaining_q <= remaining_q - 1'b1;
             state_q <= (remaining_q == 1) ? ST_FINISH : ST_CHECK_FIND;
@@ -543,7 +547,8 @@ module fr_fuse_seq (
 
         ST_FINISH: begin
           if (PROGRAMMING) begin
-            records_q <= records_q + count_q;
+            // Slots that a pass left blank stay free for the next one
+            records_q <= records_q + pass_used_q;
             readback_q <= 1'b0;
             reload_pending_q <= 1'b0;
             state_q <= reload_pending_q ? ST_INIT : ST_IDLE;
