@@ -348,10 +348,15 @@ reference that acts one record late.
        With TCK stopped through the reset, the stale view is also the first
        thing read after TCK restarts.
      - medium
-     - None yet.
-     - none yet; needs ``test_tap_access_after_clk_reset`` to read SNAPSHOT
-       and the capture segment during a long ``rst_n`` and in the first TCK
-       cycles after it, with TCK running and with TCK stopped
+     - A ``clk`` reset also clears the TCK side's view: from the first TCK
+       edge after ``rst_n`` falls until the first snapshot after the reset
+       lands, Capture-DR reads the reset state of the ``clk`` side, and that
+       snapshot is seen at most 9 TCK cycles after ``rst_n`` rises (TAP and
+       segment network). ``fr_tap`` selects a reset view under a flag that a
+       TCK reset synchronizer of ``rst_n`` clears.
+     - ``test_review_corners``: ``test_status_read_during_clk_reset`` (TCK
+       running and stopped); ``fr_tap_chk`` (``reset_view_until_snapshot``,
+       ``live_view_after_snapshot``, ``first_snapshot_in_time``) in every test
    * - C13
      - One Update-DR opens the capture, MBIST and fuse segments. The capture
        update is taken and ``trst_n`` falls before the MBIST and fuse updates
@@ -361,9 +366,13 @@ reference that acts one record late.
        reset, is not given. The INS_WRITE and the new PULSE may or may not
        take effect, and UPD_COUNT may end anywhere from 0 to 3 higher.
      - low
-     - None yet.
-     - none yet; needs a ``test_tap_top`` case with ``trst_n`` while updates
-       of one Update-DR are still queued
+     - Updates still queued when ``trst_n`` falls are dropped with the TCK
+       side, and the update in flight is delivered whole or lost, so a scan
+       can take effect in part, lowest segment indexes first, and UPD_COUNT
+       tells how many crossed (Clocks and resets, TAP and segment network).
+       The RTL already worked this way.
+     - ``test_review_corners``: ``test_trst_drops_queued_updates``
+       (``trst_n`` swept from 3 to 420 ns after the Update-DR)
    * - C14
      - Domains 0 and 1 take part. Domain 0 acknowledges at cycle 1 + S + A
        and domain 1 never does, so it is marked dead at cycle 202 with S, W
@@ -380,9 +389,9 @@ reference that acts one record late.
        at cycle 205 here). With no domain requested it starts in cycle 1 + S.
        The Capture section gives both. The RTL already worked this way.
      - ``fr_cap_chk`` (``scan_en_at_window_end``) in every test;
-       ``test_scan_capture_edges``: ``test_late_ack_after_dead``; still needs
-       ``test_scan_capture`` cases with DOMAIN_EN zero and with every enabled
-       domain dead
+       ``test_scan_capture_edges``: ``test_late_ack_after_dead``;
+       ``test_review_corners``: ``test_capture_window_without_domains``
+       (DOMAIN_EN zero, one domain dead, every enabled domain dead)
    * - C15
      - Domain 1 is dead with its request still high (no acknowledge within
        TIMEOUT and RELEASE). A capture-segment update that sets its PULSES
@@ -398,9 +407,8 @@ reference that acts one record late.
        says so, and that the update reaches ``cap_pulses`` with the next
        request after a CLEAR.
      - ``fr_cap_chk`` (``pulses_stable``, ``pulses_from_field``,
-       ``pulses_only_at_request``) in every test; still needs a
-       ``test_scan_capture`` case with a PULSES update to a dead domain whose
-       request is high
+       ``pulses_only_at_request``) in every test; ``test_review_corners``:
+       ``test_pulses_held_for_dead_request``
    * - C16
      - A host-segment CLEAR_COUNTERS arrives after a release while domain 2's
        acknowledge is still falling. The Capture section applies a host
@@ -413,8 +421,9 @@ reference that acts one record late.
      - The table now matches the Capture section and the RTL. A host update
        waits for an empty ring and no capture, and a capture update also
        waits until every domain has finished its handshake or is dead.
-     - none yet; needs a ``test_scan_capture`` case with a host update during
-       a slow acknowledge fall, checking when ``in_ready`` rises
+     - ``test_review_corners``: ``test_host_update_during_ack_fall`` (a host
+       update applied while domain 2's acknowledge is high, and with a
+       capture update in the same scan the pads wait for it to fall)
    * - C17
      - A PATTERN header loses one bit of its length field, so the head drops
        it, goes unconfigured and hunts through the payload. Its third payload
@@ -449,9 +458,12 @@ reference that acts one record late.
        in flight. The design, whose pad framing follows the pad headers
        alone, keeps PENDING at 1.
      - medium
-     - None yet.
-     - ``test_design_review``: ``test_update_after_status_alias`` (strict
-       expected failure)
+     - The pads frame a CONFIG, STATUS or CLEAR header of the wrong length as
+       a one-word packet, as the head does, because those lengths are fixed
+       (TCK updates of the host and capture segments). An aliased MASK,
+       PATTERN or FLUSH header still holds an update until the pads have
+       taken its length, which the specification states.
+     - ``test_design_review``: ``test_update_after_status_alias``
    * - C19
      - SETTLE is 1 and a capture update that sets it to 3 waits behind a
        packet. A second update writes SETTLE back to 1. The table of requests
@@ -501,6 +513,32 @@ reference that acts one record late.
        header and its payload. Delays one to four cycles earlier pause the
        pads after the first trailer for 9 cycles, as specified.
      - medium
-     - None yet.
-     - ``test_design_review``: ``test_update_meets_back_to_back_pair`` (strict
-       expected failure)
+     - Quiet needs the pads held as well as both framings at a boundary, so
+       a header taken as the update arrives is framed first, and a header
+       taken at a boundary is checked straight off the pads so that its
+       packet follows without a pause.
+     - ``test_design_review``: ``test_update_meets_back_to_back_pair``;
+       ``fr_host_chk`` (``a_quiet_pad_boundary``, no word taken while quiet)
+   * - C22
+     - A stray STATUS with flags set (a format error) starts a hunt, which
+       does not enter resync. The next PATTERN's header has a bad CRC-8, so
+       the hunt passes over it as one more word and neither counts it nor
+       makes the head unconfigured. The PATTERN after it is taken as the
+       next one and commits, and in compare mode a good core records a false
+       fail. Found by the random scan stress, where the model and the design
+       agree with each other.
+     - high
+     - None yet. One candidate rule: the first bad CRC-8 met in a hunt that
+       did not start from one is counted and sets unconfigured and resync.
+     - ``test_scan_stress``: ``test_scan_stress_hunt`` (strict expected
+       failure)
+   * - C23
+     - A compare set with C below the chain length loses PATTERN ``n + 1``
+       and is recovered as specified. The re-sent ``n - 1`` shifts only C
+       cells of each chain, so the others keep what the lost sequence left,
+       and the compares of ``n`` and ``n + 1`` report false fails.
+     - low
+     - The recovery paragraph of Errors, commit and recovery now states that
+       it rebuilds the chains only when every compare node shifts at least
+       its chain length per pattern.
+     - ``test_scan_stress`` keeps C of 16 or more on compare nodes

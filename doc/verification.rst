@@ -302,6 +302,38 @@ runs them on the default list.
    * - ``test_reload_only_refuses_program``
      - in the reload-only build a PROGRAM is refused and burns nothing
 
+The random tests in ``dv/tests/test_mem_stress.py`` mix, on the same small
+list, what the directed tests take one at a time. CI runs seed 1 and ``make
+regression`` seeds 2 to 4, where the seed sets both the stimulus and the
+simulator's initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_random_passes``
+     - three passes of random March programs (5 to 16 instructions, four
+       operations per element, stripes, random 144-bit backgrounds) and random
+       faults, spare rows and IO bits included, with PROGRAM after each, status
+       reads and one refused request during every run, then RELOAD and a
+       retest in which a memory fails exactly when a stuck cell is reachable
+       through its repair
+   * - ``test_damaged_images``
+     - eight images of 2 to 58 slots damaged in a header, a payload, a CRC,
+       blank slots or by weak bits, reloaded by ``rst_n`` or RELOAD
+   * - ``test_program_meets_requests``
+     - a nearly full array, START with a refused PROGRAM or RELOAD in one
+       scan during a pass, ``rst_n`` in the middle of a pass, further passes
+       until FULL
+   * - ``test_program_errors``, ``test_pulse_zero``
+     - a weak bit inside a new record, SENSE of 0 and 1, and a PROGRAM with
+       PULSE 0 followed by a real pass, which must start at the same slot
+   * - ``test_clk_reset_mid_run``
+     - ``rst_n`` at a random point of a run, a START with its instruction
+       write, functional accesses from the first repair-done cycle, then the
+       next run
+
 The BIRA engine also has a bench of its own (``test_bira_unit.py``), which
 plays random repair maps and directed cases on all four engines at once. The
 maps and cases are described in the Random repair maps document.
@@ -364,6 +396,22 @@ need a particular order or timing.
 
 Reset edges in these tests are kept 100 ps away from ``clk`` edges, because a
 reset that falls in the same step as a clock edge races the pad model's check.
+
+``test_scan_stress.py`` sends random pattern sets in bursts with 2 nodes (40
+sets per seed) and 16 nodes (12 sets per seed). CONFIGs change widths, modes
+and bypassed nodes, frames fall below and above 32 bits, and MASK, capture
+and discard-unload PATTERNs, FLUSH, STATUS and CLEAR are mixed with input
+gaps and late acknowledges. At most one fault goes into a burst (header
+CRC-8, payload CRC-16, wrong length, format error, rejected CONFIG, or a cut
+packet), and the tester recovers as the specification says. Host and capture
+updates are shifted in while a packet is cut on the pads. Every returned word,
+chain, drop counter, UNCONFIGURED, RESYNC and PENDING bit and the compare
+results are checked against the model.
+
+``test_review_corners.py`` and ``test_design_review.py`` hold one top test per
+case of the design review (status reads during a ``clk`` reset, updates
+queued at ``trst_n``, capture windows with dead domains, aliased headers
+during a hunt, updates that meet a header).
 
 Coverage
 --------

@@ -17,6 +17,9 @@ GROUP_SECONDS = {
     "test_mem_top_test_mem_default_list": 320,
     "tb_n2": 300,
     "tb_n2_edges": 360,
+    "tb_n2_stress": 600,
+    "tb_n2_review": 420,
+    "tb_n16_stress": 330,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
     "tb_n16_checks": 260,
     "test_scan_nocmp": 240,
@@ -52,9 +55,14 @@ def _build_group(item):
     if name in ("test_scan_basic", "test_scan_errors", "test_scan_capture", "test_scan_tap"):
         nodes = param["num_nodes"]
         return "tb_n16_checks" if nodes == 16 and split else f"tb_n{nodes}"
-    if name in ("test_scan_capture_edges", "test_scan_updates", "test_review_corners", "test_design_review"):
+    if name in ("test_scan_capture_edges", "test_scan_updates"):
         # 2-node build; with many workers they run beside the other 2-node tests on the shared build
         return "tb_n2_edges" if split else "tb_n2"
+    if name in ("test_review_corners", "test_design_review"):
+        return "tb_n2_review" if split else "tb_n2"
+    if name == "test_scan_stress":
+        nodes = param.get("num_nodes", 2)
+        return f"tb_n{nodes}_stress" if split else f"tb_n{nodes}"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
@@ -62,7 +70,7 @@ def _build_group(item):
         return "tb_n16"
     if name == "test_bira_unit" and item.name.startswith("test_bira_agreement_group0"):
         return "test_bira_unit_test_bira_group0"
-    if name in ("test_bira_unit", "test_mem_top"):
+    if name in ("test_bira_unit", "test_mem_top", "test_mem_stress"):
         return f"{name}_{item.name}"
     return name
 
@@ -70,7 +78,7 @@ def _build_group(item):
 def _group_seconds(group):
     if group in GROUP_SECONDS:
         return GROUP_SECONDS[group]
-    if group.startswith("test_mem_top"):
+    if group.startswith(("test_mem_top", "test_mem_stress")):
         return MEM_SMALL_LIST_SECONDS
     if group.startswith("test_bira_unit"):
         return BIRA_SECONDS

@@ -9,6 +9,7 @@ module fr_node_chk (
     input logic        trailer_commit,
     input logic        pkt_clear_q,
     input logic        pkt_pattern_q,
+    input logic        pkt_discard_q,
     input logic        slot_live,
     input logic [16:0] slot_count,
     input logic        slot_start,
@@ -21,6 +22,7 @@ module fr_node_chk (
     input logic [ 4:0] stride_words_q,
     input logic [ 4:0] stride_bits_q,
     input logic        consume,
+    input logic [ 1:0] pend_valid_q,
     input logic [ 7:0] wb_response,
     input logic        mask_all_q,
     input logic        mask_none_q,
@@ -98,6 +100,10 @@ module fr_node_chk (
   a_response_pending :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) wb_response != 8'd0 |-> consume);
 
+  a_discard_leaves_none :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      word_trailer && pkt_pattern_q && pkt_discard_q |-> pend_valid_q == 2'b00);
+
   a_mask_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
 
@@ -117,6 +123,7 @@ bind fr_node fr_node_chk u_chk (
     .trailer_commit(trailer_commit),
     .pkt_clear_q   (pkt_clear_q),
     .pkt_pattern_q (pkt_pattern_q),
+    .pkt_discard_q (pkt_discard_q),
     .slot_live     (slot_live),
     .slot_count    (slot_count),
     .slot_start    (slot_start),
@@ -129,6 +136,7 @@ bind fr_node fr_node_chk u_chk (
     .stride_words_q(stride_words_q),
     .stride_bits_q (stride_bits_q),
     .consume       (consume),
+    .pend_valid_q  (pend_valid_q),
     .wb_response   (wb_response),
     .mask_all_q    (mask_all_q),
     .mask_none_q   (mask_none_q),

@@ -340,7 +340,9 @@ module fr_node (
 
   // pending responses
   // Slots k and k + D have the same parity, so each response waits in the
-  // entry of its slot's parity until that entry is read and refilled.
+  // entry of its slot's parity until that entry is read and refilled. A
+  // discard-unload PATTERN clears both entries in each of its slots, because
+  // with one slot per pattern it never reads the entry of the other parity.
   reg parity_q;
   reg [1:0] pend_valid_q;
   reg [FR_CMPT_OUTS-1:0] resp_even_q;
@@ -358,7 +360,8 @@ module fr_node (
       pend_valid_q <= 2'b00;
     end else if (slot_done) begin
       parity_q <= !parity_q;
-      pend_valid_q[parity_q] <= slot_shift & !pkt_discard_q;
+      if (pkt_discard_q) pend_valid_q <= 2'b00;
+      else pend_valid_q[parity_q] <= slot_shift;
     end
   end
 
