@@ -211,7 +211,9 @@ every slot of the node, counted across PATTERN and FLUSH packets and not
 restarted by a header, because slots ``k`` and ``k + 2`` of that count have
 the same parity. The per-packet slot index would not do, since with an odd N
 the first slot of the next packet has the parity of the last one. The entry is read when
-slot ``k + 2`` starts and refilled by that slot's own shift. The origin of a
+slot ``k + 2`` starts and refilled by that slot's own shift. A discard-unload
+PATTERN clears both entries at each of its slots, because with N = 1 its one
+slot never reads the entry of the other parity. The origin of a
 failing compare is not carried with the response. Its shift number is derived
 from the slot index ``k`` of the compare, as ``k - 2 - P``, or ``N - 2 + k - P``
 in the first two slots of a packet, and zero when P + C is 1. Its pattern
@@ -445,7 +447,10 @@ unit. The core of a unit is sized at 40 percent utilization, except the collar
    * - ``clk``
      - 1,876 ps
    * - ``tck`` (``fr_tap``)
-     - 20 ns, asynchronous to ``clk``
+     - 20 ns, asynchronous to ``clk``; paths into the synchronizer flops are
+       false paths, the handshake data into ``dst_data_q`` has a maximum delay
+       of one ``clk`` period and no cross-clock hold, and any other crossing
+       is timed and fails
    * - Input delay, maximum and minimum
      - 25 and 5 percent of the period of the port's clock
    * - Output delay, maximum and minimum
@@ -464,7 +469,8 @@ neighbouring unit's input assumes.
 
 The flow repairs setup and hold at the slow corner (SS, 0.63 V, 100 C) and the
 fast corner (FF, 0.77 V, 25 C). After routing, ``pnr/check.tcl`` reads the
-final database with the parasitics that the flow extracted and fails the unit
+final database with the parasitics that the flow extracted and the constraints
+of ``pnr/fr_unit.sdc`` itself and fails the unit
 on any unrouted signal net, any violation in the router's DRC report, or
 negative setup or hold slack at either corner. ``make -C pnr summary`` prints
 the table below from those checks.
@@ -529,10 +535,20 @@ the table below from those checks.
      - 26 / 37
      - 67
 
+   * - ``fr_tap``
+     - 5,299
+     - 6,937
+     - 0
+     - 0
+     - 1,011 / 1,219
+     - 28 / 27
+     - 85
+
 Layout cells include the port, hold and clock tree buffers and the tie cells.
 The flow times were taken with two cores per flow on a shared machine that was
-heavily loaded. ``fr_tap``, ``fr_host`` and ``fr_bira`` have not been laid out
-yet.
+heavily loaded. ``fr_host`` and ``fr_bira`` have not been laid out: both runs
+were stopped in detailed routing. Each row is the RTL of the revision it was
+laid out from, and the README says which units have changed since.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,5 @@
 # Sign-off checks of one routed unit: routing, router DRC, and setup and hold at WC and BC
-# Environment: FR_UNIT, FR_RESULTS and FR_REPORTS (the flow's folders of that unit), FLOW_HOME.
+# Environment: FR_UNIT, FR_RESULTS and FR_REPORTS (the flow's folders of that unit), FR_ROOT, FLOW_HOME.
 
 set unit $::env(FR_UNIT)
 set results $::env(FR_RESULTS)
@@ -17,7 +17,9 @@ foreach {corner tag} {WC SS BC FF} {
 }
 
 read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
+# The unit is signed off against the constraints in the repository, not the
+# copy that the flow wrote when the layout started.
+read_sdc $::env(FR_ROOT)/pnr/fr_unit.sdc
 source $platform/setRC.tcl
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
@@ -36,17 +38,24 @@ puts "result cells $cells"
 
 # Routing
 # A signal net with two or more pins and no wire is unrouted.
+set routed 0
 set unrouted 0
 foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins > 1 && [$net getWire] eq "NULL"} {
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
     puts "unrouted [$net getName]"
+  } else {
+    incr routed
   }
 }
+puts "result routed $routed"
 puts "result unrouted $unrouted"
 if {$unrouted > 0} {
   lappend failures "$unrouted unrouted nets"

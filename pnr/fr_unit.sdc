@@ -12,9 +12,38 @@ if {[llength [get_ports -quiet tck]] > 0} {
   create_clock -name tck -period $tck_period [get_ports tck]
   set tck_ports {trst_n tms tdi tdo tdo_en}
 
-  # The TAP crosses to clk only through fr_sync2 and fr_hs, whose data is held
-  # stable from request to acknowledge, so the two clocks are not timed together.
-  set_clock_groups -asynchronous -group clk -group tck
+  # Clock crossings
+  # clk and tck meet only in the synchronizer wrappers. We cut paths from the
+  # other clock into fr_sync2 and fr_rst_sync flops, whose first stage resolves
+  # the metastability. The fr_hs data is held from request to acknowledge and
+  # taken two destination edges after the request is sampled, so its hold check
+  # across the clocks is cut and its delay is bounded by one clk period. Each
+  # exception ends only at flops of the destination clock, so the checks within
+  # a domain stay, and any other crossing is timed as usual and fails.
+  proc fr_flops_on {clock patterns} {
+    set on_clock {}
+    foreach cell [all_registers -cells -clock $clock] {
+      dict set on_clock [get_full_name $cell] 1
+    }
+    set flops {}
+    foreach cell [get_cells -quiet $patterns] {
+      if {[dict exists $on_clock [get_full_name $cell]]} {
+        lappend flops $cell
+      }
+    }
+    if {[llength $flops] == 0} {
+      error "no flops of $patterns on $clock"
+    }
+    return $flops
+  }
+
+  foreach {from to} {clk tck tck clk} {
+    set sync_flops [fr_flops_on $to {*.meta_q* *.sync_q*}]
+    set data_flops [fr_flops_on $to *.dst_data_q*]
+    set_false_path -from [get_clocks $from] -to $sync_flops
+    set_false_path -hold -from [get_clocks $from] -to $data_flops
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to $data_flops $clk_period
+  }
 }
 
 # Port delays
