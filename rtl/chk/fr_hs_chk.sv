@@ -25,6 +25,9 @@ module fr_hs_chk #(
 
   // Checks start once each side has had a clock edge in reset, because the
   // state before it is arbitrary in simulation from random initial values.
+  // Edges at time zero do not count. They come from initial values settling,
+  // and a reset net that starts low leaves the flops behind it unreset until
+  // a real clock edge.
   logic src_reset_seen;
   logic dst_reset_seen;
 
@@ -34,11 +37,11 @@ module fr_hs_chk #(
   end
 
   always @(posedge src_clk) begin
-    if (!src_rst_n) src_reset_seen <= 1'b1;
+    if (!src_rst_n && $time != 0) src_reset_seen <= 1'b1;
   end
 
   always @(posedge dst_clk) begin
-    if (!dst_rst_n) dst_reset_seen <= 1'b1;
+    if (!dst_rst_n && $time != 0) dst_reset_seen <= 1'b1;
   end
 
   wire both_rst_n = src_rst_n && dst_rst_n;
@@ -111,8 +114,11 @@ module fr_hs_chk #(
   wire fresh = sent_count != delivered_mark;
   wire owed = fresh && accept_reset_count == reset_count && both_rst_n;
 
+  // An accept in reset is not a transfer. One can only be seen before the
+  // first clock edge of a reset that was already low at time zero, and
+  // ready_low_in_reset catches it once the checks start.
   always @(posedge src_clk) begin
-    if (accept) begin
+    if (accept && both_rst_n) begin
       sent_count         <= sent_count + 1;
       sent_data          <= src_data;
       accept_reset_count <= reset_count;

@@ -22,7 +22,8 @@ module fr_tap_chk #(
 );
 
   // Assertions on the TAP state start once it has been in Test-Logic-Reset,
-  // because a power-up without TRST leaves the state arbitrary.
+  // because a power-up without TRST leaves the state arbitrary. Edges at time
+  // zero come from initial values settling and do not arm anything here.
   logic armed;
   logic tck_reset_seen;
   logic clk_reset_seen;
@@ -34,12 +35,12 @@ module fr_tap_chk #(
   end
 
   always @(posedge tck) begin
-    if (tap_reset_state) armed <= 1'b1;
-    if (!tck_rst_n) tck_reset_seen <= 1'b1;
+    if (tap_reset_state && $time != 0) armed <= 1'b1;
+    if (!tck_rst_n && $time != 0) tck_reset_seen <= 1'b1;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) clk_reset_seen <= 1'b1;
+    if (!rst_n && $time != 0) clk_reset_seen <= 1'b1;
   end
 
   wire clk_checking = rst_n && clk_reset_seen;
@@ -77,7 +78,7 @@ module fr_tap_chk #(
   initial view_checking = 1'b0;
 
   always @(posedge tck) begin
-    if (!rst_n) view_checking <= 1'b1;
+    if (!rst_n && $time != 0) view_checking <= 1'b1;
   end
 
   always @(posedge tck or negedge rst_n) begin
