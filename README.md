@@ -57,7 +57,8 @@ an IEEE 1149.1 TAP.
   never pulses a burned bit and appends later passes, reload at reset that survives damaged records.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a status snapshot and a six-segment insertion-bit network.
   Segment updates cross to `clk` by a handshake that a reset of either side clears whole, and host
-  and capture updates wait for the next pad packet boundary.
+  and capture updates wait for the next pad packet boundary. During a `clk` reset the status read
+  from TCK shows the reset state.
 - Build options: no on-chip compare (`rtl/fr_top_nocmp.f`), reload-only fuses
   (`rtl/fr_top_reload.f`), no row redundancy (`rtl/fr_top_norow.f`).
 
@@ -123,7 +124,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 93.65 percent of lines and 96.35 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path; six rows whose lines left the RTL were replaced by a later draw): 23 killed, 1 proved equivalent by eqy (M26), 6 survive; 2 of them waived with their reasons (M11, M23), 4 listed below as known issues (`dv/mutants.tsv`) | `make mutants` |
+| Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path): 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on 6 of the 8 cores (`JOBS=6`, the other two running the 2-job measurement): 27.9 minutes, 117 passed, 0 failed (lint 20 s, elab 12 s, `make test` 12.8 minutes with 112 passed and 9 expected failures, coverage 3 s, formal 302 s, mutants 527 s). With `JOBS=2` pinned to 2 cores: lint 106 s, elab 52 s, `make test` 35.4 minutes (112 passed, 9 expected failures), coverage 1 s, formal 317 s, then mutants, which had not finished when this table was written; an earlier 2-job run took 1,233 s for the mutants, which would give about 65 minutes in all | `bash .ci/run` |
 
@@ -146,9 +147,15 @@ The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
 2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
 
-`make pnr` laid out six units, each from its `make synth` netlist, one flow config and one SDC
+`make pnr` laid out seven units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
-the slow (WC) or fast (BC) corner. `fr_tap`, `fr_host` and `fr_bira` have not been laid out yet.
+the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
+and bounds the handshake data by one `clk` period, so any other crossing is timed and fails. The
+`fr_tap` layout ran with an earlier draft of that SDC and was signed off by `pnr/check.tcl` against
+the final one. `fr_host` and `fr_bira` have not been laid out: both flows were stopped in detailed
+routing. The rows are the RTL of the revisions laid out; since then `fr_tap` gained the reset view
+of the snapshot (5,371 cells at `make synth`), `fr_node` the discard fix (2,171) and `fr_fuse` the
+RECORDS and idle OTP fixes, and those three have not been laid out again.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
@@ -158,6 +165,7 @@ the slow (WC) or fast (BC) corner. `fr_tap`, `fr_host` and `fr_bira` have not be
 | `fr_node` (per-core slot) | 2,170 / 2,692 | 370 / 427 | 13 / 32 |
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,745 / 6,225 | 432 / 680 | 26 / 37 |
+| `fr_tap` | 5,299 / 6,937 | 1,011 / 1,219 | 28 / 27 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
 small memory list (45,538 cells) and run it in Icarus with the ASAP7 cell models: started from X,
@@ -176,7 +184,7 @@ and keep 2.24 percent care bits on average.
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
 tests are marked as expected failures (strict), so CI shows them and does not fail on them.
 
-- Per-core slot area: 2,170 cells against 1,200 (`make synth`), missed after two designs.
+- Per-core slot area: 2,171 cells against 1,200 (`make synth`), missed after two designs.
   The node that parsed the CONFIG in place gave 2,086; taking the geometry from the head removed the
   cross-word adders and comparators but the slot engine that accepts any stride costs more. Most
   cells are in the bit-granular slot logic: position tracking about 405, slot extraction 364 and
@@ -192,35 +200,40 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   the figure at F / 128.
 - The BIRA overflow rule fires at four entries; firing it only at five would recover about two
   thirds of the remaining agreement misses (design review C5).
-- A host-segment update shifted in while packets stream back to back is applied only after the
-  last packet of the stream, not at the next pad packet boundary (`test_scan_updates`, expected
-  failure `test_host_update_in_stream`). A capture-segment update in the same stream pauses at the
-  next boundary as specified.
-- An update that waits while a PATTERN of a wrong length is on the pads is applied during the
-  head's hunt, inside what the pads count as one packet, and RESYNC then counts 2 where the test
-  expects 1 (`test_scan_updates`, expected failure `test_update_across_length_error`). The
-  specification's wording for a head that has parted from the pad framing needs to decide this.
-- Which returned trailer carries DROPPED when a drop at the head follows a packet whose trailer is
-  still on the ring is not fixed by the specification; the tests leave that bit unchecked there.
-- Design review C12 and C13 (no fix yet): during a `clk` reset the status snapshot keeps its last
-  view until the first snapshot after the reset crosses, which the specification does not state,
-  and the outcome for TCK updates still queued when `trst_n` falls is not specified.
-- No directed tests yet for design review C14 to C16 (capture window with a dead domain or none
-  requested, PULSES held while a dead domain's request is high, a host update not waiting for
-  capture handshakes); the checker `fr_cap_chk` asserts the first two in every test.
-- Mutants M17, M19, M31 and M36 survive their tests (`dv/mutants.tsv`, column known). Each changes
-  the reset value of a register. M17 differs at the ports of `fr_host` alone (a CONFIG header
-  returning on the ring before the head sent one), so it needs a proof at the top; the `fr_host`
-  equivalence proof of M19 was undecided after 900 s; the eqy setup cannot check M31 because of
-  the latch clock gates in `fr_node`; and M36 changes `otp_bit` only from reset to the first OTP
-  operation, a value the specification leaves free, so no test can catch it. Two more (M11, M23)
-  are waived as reset values that cannot reach a port, and M26 is proved equivalent by eqy.
-- The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
-- The tail no longer masks bits outside the frames of a returned packet; it relies on the head
-  zeroing them and on every node writing only its own slots.
+- Design review C17 (high, no fix yet): a payload word found by the hunt after a lost header can
+  read as a MASK, PATTERN or FLUSH header with a good CRC-8, and an unconfigured head skips it by
+  its unchecked length, which can swallow the tester's recovery CONFIG (`test_design_review`,
+  expected failure `test_hunt_meets_mask_alias`). The same alias holds a waiting host or capture
+  update until the pads have taken its length.
+- Design review C22 (high, no fix yet): a hunt started by a format error passes over a following
+  header with a bad CRC-8 without counting it or entering resync, so the PATTERN behind the lost one
+  commits and a good core can record a false fail (`test_scan_stress`, expected failure
+  `test_scan_stress_hunt`). The model does the same; the specification needs the rule first.
+- Design review C19 (low, no fix yet): a second capture update that writes back the values in
+  effect is ignored, so the first pending one is applied and cannot be withdrawn
+  (`test_design_review`, expected failure `test_second_capture_update_restores_field`).
+- On 16 nodes a host-segment update shifted in while a MASK or FLUSH is cut on the pads is never
+  applied, and PENDING still reads 1 when the stream is quiet (`test_scan_stress`, expected
+  failures `n16-s1` and `n16-s3`). It came with this revision's changes to the update deferral at
+  the pads; 2-node runs of the same kinds pass.
+- Two items of the memory stress regression fail on their own scenario, not on the design:
+  `test_random_passes` seed 4 sends its PROGRAM too late in a short run, and `test_program_errors`
+  seed 4 plans a pass with no new fuse bit and then draws a weak bit from an empty list (`make
+  regression`, expected failures).
+- The checkers other than `fr_hs_chk` and `fr_tap_chk` arm on a clock edge seen in reset and do not
+  ignore the edge at time zero that random initial values can make, which once armed the handshake
+  checker too early; none has fired from it.
+- The transaction model raises an error when a compare reads an unknown response bit even in a
+  packet that will not commit, so the scan stress cannot model a corrupted compare PATTERN and
+  draws such faults again.
+- The scan stress leaves DROPPED unchecked on the few trailers around a drop (it was written when
+  the design and the model placed the bit differently); the design now follows packet order, as the
+  model does, and the check can be made exact.
+- The tail does not mask bits outside the frames of a returned packet; it relies on the head
+  zeroing them and on every node writing only its own slots, which `fr_host_chk`
+  (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
-- `make pnr` has laid out six units; `fr_tap`, `fr_host` and `fr_bira` are not laid out yet, and
-  the whole `make pnr` was never run in one go (several hours at two flows at once).
+- The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
+- `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
+  pnr` was never run in one go (several hours at two flows at once).
 - The default-memory-list regression (`make regression`) has not been timed as a whole.
-- The 8-core CI time was measured on 6 cores (27.9 minutes), and the last 2-job run was measured
-  through the formal stage only; the 2-job mutant stage time comes from an earlier revision.
