@@ -17,7 +17,8 @@ GROUP_SECONDS = {
     "test_mem_top_test_mem_default_list": 320,
     "tb_n2": 300,
     "tb_n2_edges": 360,
-    "tb_n2_stress": 600,
+    "tb_n2_stress0": 320,
+    "tb_n2_stress1": 280,
     "tb_n2_review": 420,
     "tb_n16_stress": 330,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
@@ -61,8 +62,11 @@ def _build_group(item):
     if name in ("test_review_corners", "test_design_review"):
         return "tb_n2_review" if split else "tb_n2"
     if name == "test_scan_stress":
+        # the 2-node seeds run in two groups by parity, so that neither is the longest group
         nodes = param.get("num_nodes", 2)
-        return f"tb_n{nodes}_stress" if split else f"tb_n{nodes}"
+        if not split:
+            return f"tb_n{nodes}"
+        return f"tb_n2_stress{param.get('seed', 0) % 2}" if nodes == 2 else "tb_n16_stress"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
