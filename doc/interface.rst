@@ -686,11 +686,15 @@ pause before the update is applied.
 
 This leaves one case in which an update waits for more than the packet in
 flight. When a hunt meets a payload word that passes as a MASK, PATTERN or
-FLUSH header, the pads count that word by its length, so the update is applied
-only after the pads have taken as many further words as the word claims.
+FLUSH header, the pads count that word by its length, so the update waits
+until the pads have taken as many further words as the word claims or the
+head takes its next header by length, whichever comes first.
 
 After a length error the head hunts, so its own boundaries can part from those
-on the pads. The update is applied only when both are at a boundary: the pads
+on the pads. They meet again when the head takes a header that it accepts or
+skips by its length. The pad count is then set to that packet, less the words
+already buffered behind the header, unless the packet ends before the last of
+those words. The update is applied only when both are at a boundary: the pads
 have taken the last word of the packet they count, and the head is between
 packets or hunting. A head left inside a packet of its own when the pads stop,
 with no word buffered, takes further words one at a time, each counted on the

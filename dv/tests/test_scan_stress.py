@@ -20,12 +20,7 @@ SEEDS = {2: (1, 2, 3, 4, 5, 6), 16: (1, 2, 3)}
 EPISODES = {2: 40, 16: 12}
 
 # (nodes, seed) pairs that fail on the current design, with the reason
-UPDATE_LEFT_PENDING = ("on 16 nodes a host-segment update shifted in while a MASK or FLUSH is cut on the pads is "
-                       "never applied, and host and top PENDING still read 1 once the stream is quiet")
-KNOWN_FAILURES = {
-    (16, 1): UPDATE_LEFT_PENDING,
-    (16, 3): UPDATE_LEFT_PENDING,
-}
+KNOWN_FAILURES = {}
 
 
 @cocotb.test()

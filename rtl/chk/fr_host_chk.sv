@@ -46,7 +46,9 @@ module fr_host_chk #(
     input logic tail_push_second,
     input logic tail_packed,
     input logic [5:0] tail_take_bits,
-    input logic [31:0] rt_data
+    input logic [31:0] rt_data,
+    input logic hunt_end,
+    input logic [15:0] word_length
 );
 
   `include "fr_pkt.vh"
@@ -188,8 +190,9 @@ module fr_host_chk #(
 
   // Pad framing by the header lengths, with a word that fails the CRC-8 or
   // the opcode and flags check, or a CONFIG, STATUS or CLEAR of the wrong
-  // length, taken as a packet of one word. The head is quiet for an update only
-  // at a boundary of this framing and with no word taken in that cycle.
+  // length, taken as a packet of one word, and set to each packet that the head
+  // accepts or skips by its length. The head is quiet for an update only at a
+  // boundary of this framing and with no word taken in that cycle.
   function automatic logic pad_header_ok(input logic [31:0] word);
     logic [7:0] crc;
     logic [3:0] opcode;
@@ -210,18 +213,42 @@ module fr_host_chk #(
 
   logic pad_open_q;
   logic [16:0] pad_left_q;
+  logic [2:0] pad_ahead_q;
+  logic pad_take;
+  logic [16:0] head_due;
+  logic base_open;
+  logic [16:0] base_left;
+  assign pad_take = in_valid && in_ready;
+  assign head_due = {1'b0, word_length} + 17'd1;
+
+  // words taken from the pads and not yet loaded for the head's decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pad_ahead_q <= '0;
+    else pad_ahead_q <= pad_ahead_q + 3'(pad_take) - 3'(fifo_pop);
+  end
+
+  always_comb begin
+    base_open = pad_open_q;
+    base_left = pad_left_q;
+    if (hunt_end && (head_due >= 17'(pad_ahead_q))) begin
+      base_open = (head_due != 17'(pad_ahead_q));
+      base_left = head_due - 17'(pad_ahead_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pad_open_q <= 1'b0;
       pad_left_q <= '0;
-    end else if (in_valid && in_ready) begin
-      if (!pad_open_q) begin
-        pad_open_q <= pad_header_ok(in_data);
-        pad_left_q <= {1'b0, in_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]} + 17'd1;
-      end else begin
-        pad_left_q <= pad_left_q - 17'd1;
-        if (pad_left_q == 17'd1) pad_open_q <= 1'b0;
-      end
+    end else if (pad_take && !base_open) begin
+      pad_open_q <= pad_header_ok(in_data);
+      pad_left_q <= {1'b0, in_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]} + 17'd1;
+    end else if (pad_take) begin
+      pad_left_q <= base_left - 17'd1;
+      pad_open_q <= (base_left != 17'd1);
+    end else begin
+      pad_open_q <= base_open;
+      pad_left_q <= base_left;
     end
   end
 

@@ -154,6 +154,8 @@ module fr_host (
   wire update_stop;
   wire head_idle;
   wire head_starved;
+  wire head_framed;
+  wire [FR_HDR_LEN_W-1:0] head_length;
   wire pad_boundary;
 
   fr_host_in #(
@@ -171,6 +173,8 @@ module fr_host (
       .queue_format_ok(queue_format_ok),
       .stop_request   (update_stop),
       .head_starved   (head_starved),
+      .head_framed    (head_framed),
+      .head_length    (head_length),
       .pad_boundary   (pad_boundary)
   );
 
@@ -578,6 +582,8 @@ module fr_host (
   assign word_take = take;
 
   wire trailer_emit = emit && emit_eop;
+  assign head_framed = hunt_end;
+  assign head_length = word_length;
   assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
   assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
   wire host_quiet_int = head_idle && pad_boundary && update_stop && !hold_armed_q && inflight_empty;

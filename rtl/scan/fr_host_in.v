@@ -5,7 +5,8 @@
 // the input register, so a full queue never drops a word. The queue shifts
 // towards its head entry, so the head reads a register and no read mux.
 // While a segment update waits, ready also falls at the next packet boundary
-// on the pads, found by following the header lengths of the words taken.
+// on the pads, found by following the header lengths of the words taken and
+// set again to each packet the head takes by its length.
 module fr_host_in (
     clk,
     rst_n,
@@ -19,6 +20,8 @@ module fr_host_in (
     queue_format_ok,
     stop_request,
     head_starved,
+    head_framed,
+    head_length,
     pad_boundary
 );
 
@@ -50,6 +53,8 @@ module fr_host_in (
   // update stop
   input wire stop_request;
   input wire head_starved;
+  input wire head_framed;
+  input wire [FR_HDR_LEN_W-1:0] head_length;
   output wire pad_boundary;
 
   function [FR_HDR_CRC_W-1:0] header_crc;
@@ -132,9 +137,9 @@ module fr_host_in (
   // open on the pads and how many of its payload words are still due before
   // the trailer. A word that fails the header checks, or a CONFIG, STATUS or
   // CLEAR header of the wrong length, is framed as a one-word packet, the way
-  // the head hunts through it. The framing follows the pad headers alone and is
-  // never realigned to the head, because an update must wait for the end of a
-  // MASK, PATTERN or FLUSH that the head hunts through after a length error.
+  // the head hunts through it. The framing follows the pad headers, so an
+  // update waits for the end of a MASK, PATTERN or FLUSH that the head hunts
+  // through after a length error.
   reg frame_open_q;
   reg [FR_HDR_LEN_W-1:0] frame_left_q;
   wire frame_header_ok = frames_by_length(in_word_q);
@@ -186,10 +191,26 @@ module fr_host_in (
   wire head_wants = head_starved && buffer_empty && !in_take;
   wire pad_stop = stop_request && boundary_next && !head_wants;
 
+  // Once the head takes a header that it accepts or skips by its length, the
+  // framing is set to that packet. Without this, a pad framing that parted
+  // from the head would stay apart until a real header met it at a boundary,
+  // and a payload word passing as a header in between could hold an update for
+  // as many words as its length field claims. Buffered words already belong to
+  // the packet, so they are taken off. A packet that ends before the last
+  // buffered word leaves the framing as it is.
+  wire [COUNT_W:0] buffered = {1'b0, fifo_count_q} + {{COUNT_W{1'b0}}, in_word_valid_q};
+  wire [FR_HDR_LEN_W:0] head_due = {1'b0, head_length} + 1'b1;
+  wire [FR_HDR_LEN_W:0] buffered_wide = {{(FR_HDR_LEN_W - COUNT_W) {1'b0}}, buffered};
+  wire realign = head_framed && (head_due >= buffered_wide);
+  wire [FR_HDR_LEN_W-1:0] realign_left = head_length - buffered_wide[FR_HDR_LEN_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q <= 1'b0;
       frame_left_q <= {FR_HDR_LEN_W{1'b0}};
+    end else if (realign) begin
+      frame_open_q <= (head_due != buffered_wide);
+      frame_left_q <= realign_left;
     end else if (in_word_valid_q) begin
       if (!frame_open_q) begin
         frame_open_q <= frame_header_ok;

@@ -212,10 +212,10 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - Design review C19 (low, no fix yet): a second capture update that writes back the values in
   effect is ignored, so the first pending one is applied and cannot be withdrawn
   (`test_design_review`, expected failure `test_second_capture_update_restores_field`).
-- On 16 nodes a host-segment update shifted in while a MASK or FLUSH is cut on the pads is never
-  applied, and PENDING still reads 1 when the stream is quiet (`test_scan_stress`, expected
-  failures `n16-s1` and `n16-s3`). It came with this revision's changes to the update deferral at
-  the pads; 2-node runs of the same kinds pass.
+- During a hunt, a payload word that passes as a MASK, PATTERN or FLUSH header still holds a
+  waiting host or capture update until the pads have taken the words it claims or the head takes
+  its next header by length; if the stream stops first, PENDING stays 1 (the specification states
+  it; no test drives it on purpose).
 - Two items of the memory stress regression fail on their own scenario, not on the design:
   `test_random_passes` seed 4 sends its PROGRAM too late in a short run, and `test_program_errors`
   seed 4 plans a pass with no new fuse bit and then draws a weak bit from an empty list (`make
