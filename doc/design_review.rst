@@ -460,9 +460,11 @@ reference that acts one record late.
      - medium
      - The pads frame a CONFIG, STATUS or CLEAR header of the wrong length as
        a one-word packet, as the head does, because those lengths are fixed
-       (TCK updates of the host and capture segments). An aliased MASK,
-       PATTERN or FLUSH header still holds an update until the pads have
-       taken its length, which the specification states.
+       (TCK updates of the host and capture segments), and the pad framing is
+       set again to each packet the head takes by its length. An aliased
+       MASK, PATTERN or FLUSH header met during a hunt still holds an update
+       until the pads have taken its length or the head takes its next header
+       by length, which the specification states.
      - ``test_design_review``: ``test_update_after_status_alias``
    * - C19
      - SETTLE is 1 and a capture update that sets it to 3 waits behind a
