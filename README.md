@@ -115,10 +115,10 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 
 | Item | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,170 cells, 228 ps slack | `make synth` |
+| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,171 cells, 228 ps slack | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 668 cells, 441 ps slack | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 228 ps, `fr_node`); whole `fr_top` 333 ps | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 228 ps, `fr_node`); whole `fr_top` 238 ps | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.73 to 99.85 percent, seed 11 (F = 125) 97.39; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.84 to 93.51. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
@@ -128,20 +128,22 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on 6 of the 8 cores (`JOBS=6`, the other two running the 2-job measurement): 27.9 minutes, 117 passed, 0 failed (lint 20 s, elab 12 s, `make test` 12.8 minutes with 112 passed and 9 expected failures, coverage 3 s, formal 302 s, mutants 527 s). With `JOBS=2` pinned to 2 cores: lint 106 s, elab 52 s, `make test` 35.4 minutes (112 passed, 9 expected failures), coverage 1 s, formal 317 s, then mutants, which had not finished when this table was written; an earlier 2-job run took 1,233 s for the mutants, which would give about 65 minutes in all | `bash .ci/run` |
 
-`make synth` on this revision (cells, worst setup slack after buffering, latch borrow):
+`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_cap`,
+`fr_tap`, `fr_fuse` and `fr_top` were synthesized on this revision; the other four units have not
+changed since their figures were taken:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 5,543 | 646 | 0 |
-| `fr_node` | per-core slot | 2,170 | 228 | 0 |
+| `fr_host` | default | 5,749 | 624 | 0 |
+| `fr_node` | per-core slot | 2,171 | 228 | 0 |
 | `fr_cap` | default | 1,261 | 882 | 0 |
-| `fr_tap` | default | 5,299 | 1,159 | 0 |
+| `fr_tap` | default | 5,371 | 1,159 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 668 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,154 | 238 | 0 |
-| `fr_fuse` | default memory list | 4,745 | 691 | 0 |
-| `fr_top` | default, whole design | 77,086 | 333 | 0 |
+| `fr_fuse` | default memory list | 4,931 | 691 | 0 |
+| `fr_top` | default, whole design | 77,775 | 238 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
