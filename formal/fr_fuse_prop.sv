@@ -162,8 +162,12 @@ module fr_fuse_prop #(
         assert (!op_prog_mode && op_addr == seq_word_addr && !seq_word_valid);
         assert (seq_state == SEQ_STREAM || seq_state == SEQ_BURN);
       end
+      // A zero-width pulse goes straight to its hold cycle and leaves the
+      // macro's address and bit as they were, so only a hold cycle right
+      // after a strobe needs them to match.
       if (seq_pulse_wait) begin
-        assert (op_prog_mode && op_addr == seq_word_addr && op_bit == seq_bit);
+        assert (op_prog_mode);
+        if (op_state != OP_HOLD || prog_q) assert (op_addr == seq_word_addr && op_bit == seq_bit);
         assert (seq_word_valid && !seq_word[seq_bit] && seq_state == SEQ_BURN);
       end
       if (seq_word_valid && seq_word_addr == track_addr && seq_bit <= track_bit)

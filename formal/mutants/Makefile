@@ -82,7 +82,7 @@ M36: OTP_ARGS := --id M36
 M36: OTP_EXPECT := partitions not equivalent
 M36-control: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "addr_q <= {FR_OTP_ADDR_W{1'b0}};" "addr_q <= {FR_OTP_ADDR_W{1'b1}};"
 M36-control: OTP_EXPECT := partitions not equivalent
-M36-identity: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "bit_q  <= op_bit;" "bit_q  <= op_bit;"
+M36-identity: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "bit_q   <= op_bit;" "bit_q   <= op_bit;"
 M36-identity: OTP_EXPECT := DONE (PASS, rc=0)
 
 M36 M36-control M36-identity:

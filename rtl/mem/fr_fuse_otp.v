@@ -74,14 +74,16 @@ module fr_fuse_otp (
     end else begin
       case (state_q)
         ST_IDLE: begin
+          // A program pulse of zero raises no strobe, so it goes straight to
+          // its hold cycle and the macro inputs stay put.
           if (op_start) begin
-            state_q <= ST_SETUP;
             prog_mode_q <= prog_allowed;
-
-            // A pulse of zero raises no strobe, so the macro inputs stay put
-            if (!prog_allowed || (pulse_width != {FR_OTP_PULSE_W{1'b0}})) begin
-              addr_q <= op_addr;
-              bit_q  <= op_bit;
+            if (prog_allowed && (pulse_width == {FR_OTP_PULSE_W{1'b0}})) begin
+              state_q <= ST_HOLD;
+            end else begin
+              state_q <= ST_SETUP;
+              addr_q  <= op_addr;
+              bit_q   <= op_bit;
             end
           end
         end
