@@ -100,7 +100,9 @@ Python packages and ccache are pinned in `.ci/run`.
 
 The test command is `make test`.
 
-The simulator builds compile through ccache when it is installed, with the cache in `build/ccache`.
+The simulator builds compile through ccache when it is installed, with the cache in `build/ccache`,
+and delete their objects and precompiled headers once linked (about 240 MB each), and `make mutants`
+deletes each copy's builds once its test has run, so CI needs about 2.5 GB of disk.
 A mutant's copy of the tree differs from the tree in one line, so its build takes nearly every object
 from the cache once the first mutant on the same testbench has built it. The generated C++ is compiled
 at `-O1`, and each build runs `make` with two jobs (`FR_BUILD_JOBS`) because pytest already runs
@@ -123,14 +125,15 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.65 percent of lines and 96.35 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 92.67 percent of lines and 96.83 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path): 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on 6 of the 8 cores (`JOBS=6`, the other two running the 2-job measurement): 27.9 minutes, 117 passed, 0 failed (lint 20 s, elab 12 s, `make test` 12.8 minutes with 112 passed and 9 expected failures, coverage 3 s, formal 302 s, mutants 527 s). With `JOBS=2` pinned to 2 cores: lint 106 s, elab 52 s, `make test` 35.4 minutes (112 passed, 9 expected failures), coverage 1 s, formal 317 s, then mutants, which had not finished when this table was written; an earlier 2-job run took 1,233 s for the mutants, which would give about 65 minutes in all | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on all 8 cores (`JOBS=8`, machine otherwise idle): 26.6 minutes, 136 passed, 0 failed (lint 21 s, elab 13 s, `make test` 11.7 minutes with 131 passed and 10 expected failures, coverage 3 s, formal 410 s, mutants 409 s); the build folder peaked at 2.3 GB and ended at 1.2 GB. With `JOBS=2` pinned to 2 cores the revision before the last two RTL fixes took 66.6 minutes (lint 50 s, elab 24 s, `make test` 41.4 minutes, formal 316 s, mutants 1,088 s; its formal stage failed on the fuse proof that the last fix repaired), and an earlier revision passed whole in 63.1 minutes | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_cap`,
-`fr_tap`, `fr_fuse` and `fr_top` were synthesized on this revision; the other four units have not
-changed since their figures were taken:
+`fr_tap` and `fr_fuse` were synthesized on this revision and `fr_top` just before the last change to
+the OTP sequencer (a zero-width pulse skips its setup cycle); the other four units have not changed
+since their figures were taken:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
@@ -142,7 +145,7 @@ changed since their figures were taken:
 | `fr_coll` | 1,024 x 64, 2R2C | 668 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,154 | 238 | 0 |
-| `fr_fuse` | default memory list | 4,931 | 691 | 0 |
+| `fr_fuse` | default memory list | 4,799 | 691 | 0 |
 | `fr_top` | default, whole design | 77,775 | 238 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
