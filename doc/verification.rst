@@ -529,9 +529,21 @@ the proof it names instead: M26 (the reset value of the MBIST update data,
 which is read only after an update has loaded it) is proved equivalent to
 ``fr_mbist`` by eqy (``formal/mutants``, sby strategy with bitwuzla, depth 3),
 and the same setup reports a difference for the reset value of the refused
-flag and for M26 with an update taken in the first cycle after reset. Rows
-whose line has gone from the RTL leave the table, and later draws add rows to
-keep 30.
+flag and for M26 with an update taken in the first cycle after reset.
+
+M17, M19 (reset values of the head's geometry registers) and M31 (the reset
+value of the node's packet-type flag) are proved by k-induction on miters of
+two copies written by hand (``fr_host_miter.sv``, ``fr_node_miter.sv``), with
+every register asserted equal in both copies except those the mutant may
+leave apart, each of which is tied to the state in which it is not read. The
+node's clock-gate wrapper is turned into an enable on ``clk`` for these runs
+only. M17 holds only with the ring modeled as returning what the head sent,
+two cycles later, because ``fr_host`` alone does differ at its ports. For
+each miter an unchanged copy passes and a fault on a nearby line is reported
+different. M36 (the OTP bit index's reset value) is killed by the OTP model's
+check of the idle address and bit. M11 and M23 are waived: they differ at
+``fr_mbist``'s ports only in reset and the cycle after it. Rows whose line has
+gone from the RTL leave the table, and later draws add rows to keep 30.
 
 What was run
 ------------
