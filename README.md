@@ -238,6 +238,11 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
+- When the head takes a header whose packet ends before the last word already buffered behind it
+  (only packets of 0 to 2 payload words, such as CLEAR), the pad framing is not set again to it, so
+  an earlier offset lasts until the next such header (found by reasoning; no test covers it).
+- A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
+  what the OTP macro does with it is not specified.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
