@@ -516,10 +516,18 @@ states besides normal operation, and these rules drive them.
 * A MASK, PATTERN, FLUSH, STATUS or CLEAR is forwarded as it arrives, and the
   head sets COMMIT on its trailer only if the CRC-16 matches. A CRC-16 failure
   is counted and, for MASK, PATTERN and FLUSH, enters resync.
+* A hunt that passes over a word with a bad CRC-8 counts it as a header CRC
+  drop, and the head becomes unconfigured and enters resync, because that word
+  can be the header of a CONFIG or PATTERN with a bit error. A hunt counts at
+  most one header CRC drop, so a hunt that a bad CRC-8 started counts only that
+  word. A hunt ends when the head takes a header by its length.
 * While unconfigured, every MASK, PATTERN and FLUSH with a good header is
   skipped by the length in its header and counted. The head has no figures
   then (after a dropped CONFIG the old ones may be stale), so it checks no
-  length of these three opcodes. While in resync, the same is done to
+  length of these three opcodes. One that a hunt finds is counted the same way
+  but dropped as one word, and the hunt goes on from the next word, because
+  the word can be payload whose unchecked length would carry the skip over the
+  tester's recovery CONFIG. While in resync, the same is done to
   every MASK and FLUSH and to every PATTERN without the discard-unload flag. A
   PATTERN with the discard-unload flag is forwarded and ends resync, which
   returns if its own CRC-16 fails. STATUS and CLEAR pass in every state.
@@ -538,8 +546,9 @@ changed: compare results and pending responses are dropped, a MASK leaves the
 mask all-masked, and a PATTERN is not captured. Shifts that already happened
 cannot be undone, so the chains hold uncaptured stimulus. The tester recovers
 from a lost pattern ``n + 1`` by sending ``n - 1`` with the discard-unload
-flag, then MASK as needed and ``n`` and ``n + 1`` again. After a header CRC
-failure it first sends CONFIG. The recovery rebuilds the chain contents only
+flag, then MASK as needed and ``n`` and ``n + 1`` again. When the head is
+unconfigured (UNCONFIGURED on a returned trailer, or a header CRC drop, which
+nearly every hunt over payload counts) it first sends CONFIG. The recovery rebuilds the chain contents only
 when every compare node shifts at least its chain length per pattern (C of 16
 or more with the 16-bit chains of the tests), because cells beyond the first C
 keep what the lost sequence left in them.
@@ -673,22 +682,18 @@ finish its handshake or go dead, as described under Capture. For example, with
 a 5-word PATTERN streaming and an update arriving while its second word is on
 the pads, the pads take words 3 to 5 and then hold the next header.
 
-Boundaries on the pads are found from the header lengths alone, whatever the
-head makes of the words. A word that fails the header CRC-8 or the opcode and
+Boundaries on the pads are found from the header lengths, with the
+exceptions that follow. A word that fails the header CRC-8 or the opcode and
 flags check counts as a packet of one word, as it does in the head's hunt. So
 does a CONFIG, STATUS or CLEAR header whose length differs from the fixed
 length of its opcode (the node count for CONFIG and STATUS, zero for CLEAR),
 because the head checks these lengths in every state and hunts on from the next
 word. A MASK, PATTERN or FLUSH header with a good CRC-8 counts by its length
-even when the head drops it for a wrong length. A header taken in the cycle an
-update arrives starts a packet in flight, which is taken whole and without a
-pause before the update is applied.
-
-This leaves one case in which an update waits for more than the packet in
-flight. When a hunt meets a payload word that passes as a MASK, PATTERN or
-FLUSH header, the pads count that word by its length, so the update waits
-until the pads have taken as many further words as the word claims or the
-head takes its next header by length, whichever comes first.
+even when the head drops it for a wrong length, unless a hunt found it. A
+header that a hunt finds and the head drops counts as one word, because the
+head hunts on from the next word and the word can be payload. A header taken
+in the cycle an update arrives starts a packet in flight, which is taken whole
+and without a pause before the update is applied.
 
 After a length error the head hunts, so its own boundaries can part from those
 on the pads. They meet again when the head takes a header that it accepts or
@@ -701,10 +706,12 @@ with no word buffered, takes further words one at a time, each counted on the
 pads as above, until it reaches a boundary of its own. It takes no word beyond
 that boundary before the update is applied. For example, when a PATTERN header
 claims two payload words more than the packet has, the pads stop after the
-header and first payload word of the next PATTERN. The head, in resync after
-the length error, skips that PATTERN, so it takes the rest of it and the update
-is applied after its trailer. The length drop and the resync skip are counted
-before the update.
+header and first payload word of the next PATTERN. The head's hunt after the
+length error passes over payload words with a bad CRC-8, so the head is
+unconfigured when it finds that PATTERN's header. It drops the header as one
+word and hunts on, so the update is applied as soon as the pads stop. The
+length drop, the header CRC drop and the unconfigured drop are counted before
+the update.
 
 The deferral starts when the update reaches the ``clk`` side. The crossing
 moves on TCK edges (see Clocks and resets), so an update made with TCK stopped
