@@ -444,10 +444,11 @@ of a later PATTERN or of a FLUSH. With N = 1 that is the PATTERN after next. A s
 returned as all zeros; every slot of every enabled node is overwritten on the
 way back. Padding bits return as zero.
 
-Pending responses are discarded by a CONFIG, by any trailer without COMMIT
-(STATUS and CLEAR included), and
-by a PATTERN with the discard-unload flag, which also writes zeros into all its
-slots, runs no compare and discards the pending entries it creates.
+Pending responses are discarded by a CONFIG, by a MASK, PATTERN or FLUSH
+trailer without COMMIT, and by a PATTERN with the discard-unload flag, which
+also writes zeros into all its slots, runs no compare and discards the pending
+entries it creates. A STATUS or CLEAR without COMMIT leaves them in place,
+because it carries no slots and no compare depends on it.
 
 A FLUSH payload is D frames of F bits, ceil(D x F / 32) words. Its slots carry
 only response, expected and mask fields: the nodes write their pending
@@ -527,12 +528,17 @@ states besides normal operation, and these rules drive them.
   length of these three opcodes. One that a hunt finds is counted the same way
   but dropped as one word, and the hunt goes on from the next word, because
   the word can be payload whose unchecked length would carry the skip over the
-  tester's recovery CONFIG. While in resync, the same is done to
-  every MASK and FLUSH and to every PATTERN without the discard-unload flag. A
+  tester's recovery CONFIG. While in resync, every MASK and FLUSH and every
+  PATTERN without the discard-unload flag whose length checks is skipped by
+  that length and counted, whether a hunt found it or not. A
   PATTERN with the discard-unload flag is forwarded and ends resync, which
   returns if its own CRC-16 fails. STATUS and CLEAR pass in every state.
 
 The head is unconfigured after reset and after a FORCE_UNCONFIGURED write.
+It also leaves reset hunting, with the hunt's header CRC drop taken as already
+counted, because the pads can be in the middle of a packet when ``rst_n``
+rises. A payload word that reads as a MASK, PATTERN or FLUSH header is then
+dropped as one word instead of being skipped by its length.
 A few orderings are fixed as follows. The length is checked before the
 resync state is applied, so a wrong length is a length drop and a hunt in
 resync as well. CONFIG, STATUS and CLEAR lengths are checked in every state. A packet skipped while both unconfigured and in
@@ -541,9 +547,10 @@ violation counts as a payload CRC drop. A hunt counts its bad CRC-8 once, and
 a word with a good CRC-8 found by the hunt is taken as a header with all the
 checks above. N can reach 65,550, so the length check uses a 17-bit N.
 
-A trailer without COMMIT makes every node discard what the packet would have
-changed: compare results and pending responses are dropped, a MASK leaves the
-mask all-masked, and a PATTERN is not captured. Shifts that already happened
+A MASK, PATTERN or FLUSH trailer without COMMIT makes every node discard what
+the packet would have changed: compare results and pending responses are
+dropped, a MASK leaves the mask all-masked, and a PATTERN is not captured. A
+STATUS or CLEAR without COMMIT changes nothing in the nodes. Shifts that already happened
 cannot be undone, so the chains hold uncaptured stimulus. The tester recovers
 from a lost pattern ``n + 1`` by sending ``n - 1`` with the discard-unload
 flag, then MASK as needed and ``n`` and ``n + 1`` again. When the head is
@@ -694,6 +701,13 @@ header that a hunt finds and the head drops counts as one word, because the
 head hunts on from the next word and the word can be payload. A header taken
 in the cycle an update arrives starts a packet in flight, which is taken whole
 and without a pause before the update is applied.
+
+A MASK, PATTERN or FLUSH header that the head drops for a wrong length at a
+boundary still counts by its length on the pads. When the hunt after it makes
+the head unconfigured, the head takes no header by its length until the
+tester's recovery CONFIG, so a waiting update is applied once the pads have
+taken the claimed length or the head has taken that CONFIG, whichever comes
+first.
 
 After a length error the head hunts, so its own boundaries can part from those
 on the pads. They meet again when the head takes a header that it accepts or
