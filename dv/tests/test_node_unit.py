@@ -2,14 +2,16 @@
 import random
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb_tools.runner import get_results
 
 import fr_runner
 from fr_pads import CLK_PS, to_int
-from fr_scan_stimulus import compare_configs, random_configs, width_configs, with_expected, x_free_masks
+from fr_scan_stimulus import compare, compare_configs, random_configs, width_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    CONFIG, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PACE_BITS, PATTERN, STATUS, WORD_MASK,
+    CLEAR, CONFIG, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PACE_BITS, PATTERN, STATUS, WORD_MASK,
     Core, ScanModel, decode_header, pack_bits, packet, ring_config_words, ring_words, unpack_words)
 
 NODE = 2
@@ -232,6 +234,60 @@ async def test_node_compare(dut):
     assert model.nodes[NODE].fail
 
 
+@cocotb.test()
+async def test_node_pending_over_failed_status(dut):
+    import copy
+    bench = NodeBench(dut, 44)
+    await bench.start()
+    model = bench.model
+    rng = bench.rng
+    # The node under test has the largest span, so its last two shifts are pending at the end of a pattern.
+    configs = compare_configs(rng, POSITIONS)
+    configs[NODE] = compare(3, 1, 16, warmup=3)
+    bench.send(model.config_packet(configs))
+    bench.send(model.mask_packet(x_free_masks(model)))
+    good = copy.deepcopy(model)
+    steps = [
+        (lambda: with_expected(good, good.random_pattern(rng)), True),
+        (lambda: status(bench), False),
+        # the defect shows only in the first slot, which compares a response of pattern 0
+        (lambda: with_expected(good, good.random_pattern(rng), (NODE, 0)), True),
+        (lambda: packet(CLEAR, 0, []), False),
+        (lambda: with_expected(good, good.random_pattern(rng)), True),
+        (lambda: with_expected(good, good.flush_packet()), True),
+    ]
+    for make, commit in steps:
+        words = make()
+        good.apply_nodes(words, commit)
+        bench.send(words, commit)
+    bench.send(status(bench))
+    await bench.drain()
+    assert model.nodes[NODE].fail
+
+
+MODEL_CASES = ["test_node_widths_and_offsets", "test_node_random", "test_node_compare"]
+
+
 def test_node_unit():
     build_dir = fr_runner.build("node_unit", "fr_node", tb_models=False)
-    fr_runner.run_checked(build_dir, "fr_node", "test_node_unit", seed=4)
+    fr_runner.run_checked(build_dir, "fr_node", "test_node_unit", seed=4, testcase=MODEL_CASES)
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="the transaction model still drops pending responses at a STATUS or CLEAR without COMMIT, "
+                          "which the interface specification (Chains, compactor and responses) leaves in place")
+def test_node_unit_pending_over_failed_status():
+    # Only a case that ran and failed raises AssertionError; a missing run stays an error.
+    case = "test_node_pending_over_failed_status"
+    build_dir = fr_runner.build("node_unit", "fr_node", tb_models=False)
+    results = build_dir / f"results_test_node_unit_{case}.xml"
+    results.unlink(missing_ok=True)
+    try:
+        fr_runner.run(build_dir, "fr_node", "test_node_unit", seed=4, testcase=case)
+    except SystemExit:
+        if not results.exists():
+            raise
+    total, failed = get_results(results)
+    if total != 1:
+        raise RuntimeError(f"{case}: {total} cocotb tests ran")
+    assert failed == 0, f"{case} failed (see the log)"

@@ -352,11 +352,15 @@ module fr_node (
   wire resp_odd_clk;
   wire cmp_fail;
 
+  // A failed STATUS or CLEAR keeps the entries, because it has no slots and
+  // the next PATTERN or FLUSH still writes and compares them.
+  wire pend_drop = header_config | (trailer_abort & !pkt_status_q & !pkt_clear_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_q <= 1'b0;
       pend_valid_q <= 2'b00;
-    end else if (header_config | trailer_abort) begin
+    end else if (pend_drop) begin
       pend_valid_q <= 2'b00;
     end else if (slot_done) begin
       parity_q <= !parity_q;
