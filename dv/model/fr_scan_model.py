@@ -596,6 +596,7 @@ class ScanModel:
         self.geometry = Geometry([DISABLED] * self.num_nodes)
         self.state = "header"
         self.hunting = False
+        self.hunt_crc_counted = False
         self.skip = 0
         self.current = None
         for node in self.nodes:
@@ -632,14 +633,20 @@ class ScanModel:
             return
         fields = decode_header(word)
         if not fields.crc_ok:
-            if not self.hunting:
+            # The word can be a CONFIG or PATTERN header with a bit error, whether or not a hunt is
+            # already running, but one hunt counts only the first such word.
+            if not self.hunt_crc_counted:
                 self.count_drop(DROP_HDR_CRC)
-                self.configured = False
-                self.resync = True
-                self.hunting = True
+                self.hunt_crc_counted = True
+            self.configured = False
+            self.resync = True
+            self.hunting = True
             return
-        self.hunting = False
         self._header(word, fields)
+
+    def _end_hunt(self):
+        self.hunting = False
+        self.hunt_crc_counted = False
 
     def _header(self, word, fields):
         opcode, flags = fields.opcode, fields.flags
@@ -653,7 +660,9 @@ class ScanModel:
         streamed = opcode in (MASK, PATTERN, FLUSH)
         if streamed and not self.configured:
             self.count_drop(DROP_UNCONFIGURED)
-            self._skip(fields.length)
+            # One found by a hunt can be payload, so its unchecked length is not followed.
+            if not self.hunting:
+                self._skip(fields.length)
             return
         expected = {
             CONFIG: self.num_nodes,
@@ -668,8 +677,10 @@ class ScanModel:
             return
         if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
             self.count_drop(DROP_RESYNC)
+            self._end_hunt()
             self._skip(fields.length)
             return
+        self._end_hunt()
         self.state = "collect"
         self.expected = expected
         self.current = [word]
@@ -803,7 +814,8 @@ class ScanModel:
                     if cfg.compare:
                         expect = field(bits, stimulus, outputs)
                         care = field(bits, stimulus + outputs, outputs)
-                        if entry.unknown & care:
+                        # A packet without COMMIT drops its compares, so an unknown bit there is harmless.
+                        if entry.unknown & care and commit:
                             raise ModelError(f"node {n}: compare of an unknown response bit")
                         if (entry.response ^ expect) & care and first_fail is None:
                             first_fail = entry

@@ -1,5 +1,4 @@
 # Top tests of the cases worked in the design review of the later changes
-import copy
 import random
 
 import cocotb
@@ -8,9 +7,10 @@ from cocotb.triggers import Timer
 
 from fr_jtag import IR_SEGNET, SEG_CAP, SEG_HOST, SEG_TOP, FrJtag, field, set_field
 from fr_pads import CLK_PS, ScanBench, cocotb_tests, run_cocotb, run_known_failure
-from fr_scan_stimulus import random_configs, x_free_masks
+from fr_scan_stimulus import random_configs, width_configs, x_free_masks
 from model.fr_scan_model import (
-    CONFIG, DROP_CAUSES, DROP_PAYLOAD_CRC, FLAG_DISCARD, MASK, STATUS, ST_COMMIT, decode_header, header, packet)
+    CONFIG, DROP_CAUSES, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_UNCONFIGURED, FLAG_DISCARD, MASK,
+    STATUS, ST_COMMIT, decode_header, header, packet)
 
 # top segment
 TOP_PENDING = 22
@@ -72,39 +72,31 @@ def returned_opcodes(returned):
 @cocotb.test()
 async def test_hunt_meets_mask_alias(dut):
     """A PATTERN header loses one bit, so the head goes unconfigured and hunts through the payload. Its
-    third payload word happens to read as a MASK header of 40 words with a good CRC-8. The tester then
-    recovers as the specification says, CONFIG first. The network must stay synchronized: the CONFIG and
-    the packets after it come back as they would after the same loss with no such word in the payload."""
-    bench, _, rng, configs = await configured(dut, 141)
+    third payload word happens to read as a MASK header of 40 words with a good CRC-8. The hunt found it
+    while unconfigured, so the head counts it and drops it as one word, and the CONFIG that the tester
+    sends to recover is taken. The network must stay synchronized: the CONFIG and the packets after it
+    come back, and the drop counters read, as the model gives them."""
+    bench, jtag, rng, configs = await configured(dut, 141)
     model = bench.model
     alias = header(MASK, 0, 40)
     lost = lost_pattern(model, rng, alias)
-    after = recovery(model, rng, configs)
-
-    # the reference sees the same loss, with the alias word broken so that the hunt passes over it
-    reference = copy.deepcopy(model)
-    plain = list(lost)
-    plain[3] = alias ^ 1
-    expected = reference.feed(plain)
-    for words in after:
-        expected += reference.feed(words)
+    before = list(model.counters)
+    returned = []
+    for words in [lost] + recovery(model, rng, configs):
+        returned += bench.submit(words)
     problems = []
-    if (CONFIG, ST_COMMIT) not in returned_opcodes(expected):
-        problems.append("stimulus: the reference returns no committed CONFIG")
-
-    # the specification's own rules skip the alias by its header length, recovery CONFIG included
-    spec = []
-    for words in [lost] + after:
-        spec += model.feed(words)
-    dut._log.info(f"specification model returns (opcode, commit) {returned_opcodes(spec)}, "
-                  f"reference {returned_opcodes(expected)}")
-
-    for words in [lost] + after:
-        bench.submit(words, model=False)
-    bench.expected += expected
+    if (CONFIG, ST_COMMIT) not in returned_opcodes(returned):
+        problems.append("stimulus: the model returns no committed CONFIG")
+    if model.counters[DROP_UNCONFIGURED] != before[DROP_UNCONFIGURED] + 1:
+        problems.append(f"stimulus: the model counts {model.counters[DROP_UNCONFIGURED] - before[DROP_UNCONFIGURED]} "
+                        f"unconfigured drops, expected the alias alone")
+    dut._log.info(f"model returns (opcode, commit) {returned_opcodes(returned)}, drop counters {model.counters}")
     await bench.quiet(cycles=64, check=False)
-    assert not problems, "\n  ".join(problems)
+    counters = drop_counters(await jtag.read_seg(SEG_HOST))
+    if counters != model.counters:
+        problems.append(f"drop counters {counters}, model {model.counters}")
     bench.check_returned()
+    assert not problems, "\n  ".join(problems)
 
 
 @cocotb.test()
@@ -321,14 +313,106 @@ async def test_update_meets_back_to_back_pair(dut):
     bench.check_timing()
 
 
+@cocotb.test()
+async def test_update_during_hunt_meets_alias(dut):
+    """A drop-counter clear is shifted in while the pads are cut right behind a word that passes as a MASK
+    header of 40 words. A hunt found that word and the head drops it, so the pads count it as one word:
+    both are at a boundary, and the clear is applied within the crossing time without waiting for the
+    alias's length. This is done behind a lost PATTERN header, with the head unconfigured, and right behind
+    a format error, with the head configured and the alias dropped for its length."""
+    bench, jtag, rng, configs = await configured(dut, 147)
+    model = bench.model
+    await jtag.open(1 << SEG_TOP | 1 << SEG_HOST)
+    alias = header(MASK, 0, 40)
+    lost = lost_pattern(model, rng, alias)
+    # (label, words, cut after, counter and its rise up to the cut)
+    cases = [("behind a lost PATTERN header", lost, 4, DROP_UNCONFIGURED, 1),
+             ("right behind a format error", [header(STATUS, 1, model.num_nodes), alias], 2, DROP_LENGTH, 2)]
+    problems = []
+    for label, words, cut, cause, rise in cases:
+        bench.submit(words[:cut], model=False)
+        before = list(model.counters)
+        if model.feed(words[:cut]) or not model.hunting or model.counters[cause] != before[cause] + rise:
+            problems.append(f"stimulus, {label}: the model does not drop the alias in a hunt "
+                            f"(counters {before} -> {model.counters})")
+        if any(decode_header(word).crc_ok for word in words[1:cut - 1]):
+            problems.append(f"stimulus, {label}: a word before the alias reads as a good header")
+        await bench.cycles(40)
+        await jtag.segnet({SEG_HOST: CLEAR_COUNTERS})
+        await jtag.idle(CROSSING_TCK)
+        seen = await jtag.segnet()
+        pending = (field(seen[SEG_TOP], TOP_PENDING, 1), field(seen[SEG_HOST], HOST_PENDING, 1))
+        if pending != (0, 0):
+            problems.append(f"{label}: top and host PENDING read {pending} with the pads cut behind the alias, "
+                            f"expected (0, 0)")
+        counters = drop_counters(seen[SEG_HOST])
+        if any(counters):
+            problems.append(f"{label}: drop counters {counters} after the clear, expected all zero")
+        model.counters = [0] * DROP_CAUSES
+        bench.submit(words[cut:])
+        for more in recovery(model, rng, configs):
+            bench.submit(more)
+        await bench.quiet(cycles=64)
+        await jtag.idle(CROSSING_TCK)
+        counters = drop_counters((await jtag.segnet())[SEG_HOST])
+        if counters != model.counters:
+            problems.append(f"{label}: drop counters {counters} after the recovery, model with the clear behind "
+                            f"the alias {model.counters}")
+    assert not problems, "update during a hunt that meets an alias:\n  " + "\n  ".join(problems)
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_clk_reset_mid_packet_alias(dut):
+    """rst_n pulses while a PATTERN is on the pads, and the pads then go on with the rest of it, which holds
+    a payload word that passes as a MASK header of 40 words. The head comes out of reset unconfigured, and
+    the first word it takes is payload with a bad CRC-8, so it counts a header CRC drop and hunts. The
+    alias is counted as unconfigured and dropped as one word, and the recovery CONFIG behind the PATTERN is
+    taken."""
+    bench, jtag, rng, _ = await configured(dut, 148)
+    model = bench.model
+    wide = width_configs(bench.num_nodes, [16] * bench.num_nodes, shifts=16, warmup=2)
+    bench.submit(model.config_packet(wide))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet()
+    words = model.random_pattern(rng)
+    sent = 2
+    words[sent + 2] = header(MASK, 0, 40)
+    bench.submit(words[:sent], model=False)
+    await bench.cycles(40)
+    await bench.reset()
+    jtag.after_clk_reset()
+    rest = words[sent:]
+    problems = []
+    if any(decode_header(word).crc_ok for word in rest[:2]):
+        problems.append("stimulus: a word before the alias reads as a good header")
+    returned = bench.submit(rest)
+    # the reset cleared the model's geometry, so the recovery is built once its CONFIG is fed
+    returned += bench.submit(model.config_packet(wide))
+    for more in recovery(model, rng, wide)[1:]:
+        returned += bench.submit(more)
+    if (CONFIG, ST_COMMIT) not in returned_opcodes(returned):
+        problems.append("stimulus: the model returns no committed CONFIG")
+    if model.counters[DROP_HDR_CRC] != 1 or model.counters[DROP_UNCONFIGURED] < 1:
+        problems.append(f"stimulus: model counters {model.counters}, expected one header CRC drop and the alias")
+    await bench.quiet(cycles=64)
+    counters = drop_counters(await jtag.read_seg(SEG_HOST))
+    dut._log.info(f"drop counters {counters}, model {model.counters}")
+    if counters != model.counters:
+        problems.append(f"drop counters {counters}, model {model.counters}")
+    assert not problems, "clk reset in a packet with an alias behind:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
 # cocotb tests that fail on the current design, with the reason
 KNOWN_FAILURES = {
     "test_second_capture_update_restores_field": "a second capture update that writes back the values in "
                                                  "effect is ignored, so the first one is applied instead of "
                                                  "the later",
-    "test_hunt_meets_mask_alias": "an unconfigured head skips a MASK, PATTERN or FLUSH by its unchecked header "
-                                  "length, so a payload word that passes as a header during a hunt swallows the "
-                                  "recovery CONFIG",
+    "test_hunt_meets_mask_alias": "an unconfigured head skips a MASK, PATTERN or FLUSH found by a hunt by its "
+                                  "unchecked header length, so a payload word that passes as a header swallows "
+                                  "the recovery CONFIG",
 }
 
 

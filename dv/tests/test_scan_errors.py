@@ -5,15 +5,22 @@ import random
 import cocotb
 import pytest
 
-from fr_jtag import SEG_HOST, FrJtag
-from fr_pads import ScanBench, cocotb_tests, run_cocotb
+from fr_jtag import SEG_HOST, FrJtag, field
+from fr_pads import ScanBench, cocotb_tests, run_cocotb, run_known_failure
 from fr_scan_stimulus import compare_configs, random_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    CLEAR, CONFIG, DISABLED, DROP_CAUSES, DROP_CFG_REJECT, DROP_LENGTH, DROP_UNCONFIGURED, FLAG_CAPTURE,
-    FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, MASK, PATTERN, ST_RESYNC, STATUS, NodeConfig, crc8, header, packet,
-    trailer)
+    CLEAR, CONFIG, DISABLED, DROP_CAUSES, DROP_CFG_REJECT, DROP_HDR_CRC, DROP_LENGTH, DROP_UNCONFIGURED,
+    FLAG_CAPTURE, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, MASK, PATTERN, ST_COMMIT, ST_RESYNC, ST_UNCONFIGURED,
+    STATUS, NodeConfig, crc8, decode_header, header, packet, trailer)
 
 OPCODES = (CONFIG, MASK, PATTERN, FLUSH, STATUS, CLEAR)
+
+# host segment head states
+HOST_UNCONFIGURED = 57
+HOST_RESYNC = 58
+
+# One bit of the length field, so the header fails its CRC-8.
+LENGTH_BIT = 1 << 12
 
 
 def status_packet(bench):
@@ -327,8 +334,9 @@ async def test_unconfigured_after_reset(dut):
 @cocotb.test()
 async def test_wrong_length_unconfigured(dut):
     """After a dropped CONFIG the head is unconfigured and skips a MASK, PATTERN or FLUSH of any length by
-    its header as unconfigured; in resync a wrong length is a length drop and a hunt, and one of the right
-    length is skipped and counted as resync."""
+    its header as unconfigured. In resync a wrong length is a length drop and a hunt, and one of the right
+    length is skipped and counted as resync. The wrong lengths in resync are sent as headers alone, because
+    a hunt over payload words with a bad CRC-8 makes the head unconfigured."""
     bench = ScanBench(dut)
     await bench.start()
     jtag = FrJtag(dut)
@@ -340,7 +348,7 @@ async def test_wrong_length_unconfigured(dut):
     geometry = model.geometry
     right = {MASK: geometry.mask_words, PATTERN: geometry.pattern_words, FLUSH: geometry.flush_words}
 
-    async def probe(label, longest):
+    async def probe(label, longest, bare_wrong=False):
         for opcode in (MASK, PATTERN, FLUSH):
             lengths = sorted({right[opcode], right[opcode] + 1, max(0, right[opcode] - 1), 1})
             if opcode == longest:
@@ -348,7 +356,10 @@ async def test_wrong_length_unconfigured(dut):
             elif opcode == PATTERN:
                 lengths.append(4096)
             for length in lengths:
-                bench.submit(blind_packet(rng, opcode, 0, length))
+                if bare_wrong and length != right[opcode]:
+                    bench.submit([header(opcode, 0, length)])
+                else:
+                    bench.submit(blind_packet(rng, opcode, 0, length))
         bench.submit(status_packet(bench))
         await bench.quiet(timeout=80000, check=False)
         counters = host_counters(await jtag.read_seg(SEG_HOST))
@@ -371,7 +382,10 @@ async def test_wrong_length_unconfigured(dut):
     words = model.random_pattern(rng, FLAG_CAPTURE)
     words[2] ^= 1 << 5
     bench.submit(words)
-    counters = await probe("in resync", None)
+    counters = await probe("in resync", None, bare_wrong=True)
+    if not model.configured or model.counters[DROP_HDR_CRC]:
+        problems.append(f"stimulus: the resync probe left the model unconfigured or counted a header CRC drop "
+                        f"(counters {model.counters})")
     if counters != model.counters:
         problems.append(f"resync: drop counters {counters}, model {model.counters}")
     bench.submit(model.config_packet(configs))
@@ -386,12 +400,200 @@ async def test_wrong_length_unconfigured(dut):
     bench.check_timing()
 
 
+async def host_state(jtag):
+    value = await jtag.read_seg(SEG_HOST)
+    return host_counters(value), field(value, HOST_UNCONFIGURED, 1), field(value, HOST_RESYNC, 1)
+
+
+def model_state(model):
+    return list(model.counters), int(not model.configured), int(model.resync)
+
+
+async def state_problems(jtag, model, label):
+    seen = await host_state(jtag)
+    expected = model_state(model)
+    if seen != expected:
+        return [f"{label}: drop counters, UNCONFIGURED and RESYNC read {seen}, model {expected}"]
+    return []
+
+
+def hunt_words(words):
+    """Check that no word of words reads as a good header, so a hunt passes over all of them."""
+    found = [i for i, word in enumerate(words) if decode_header(word).crc_ok]
+    return [f"stimulus: words {found} of a stretch that a hunt should pass over read as good headers"] if found \
+        else []
+
+
+@cocotb.test()
+async def test_lost_header_behind_each_hunt_start(dut):
+    """A hunt starts from a format error, a wrong STATUS length or a CONFIG of the wrong length, each a
+    header alone, and the header of the compare PATTERN right behind it has a bad CRC-8. The hunt counts
+    that word as a header CRC drop and the head goes unconfigured and into resync, so the PATTERN after the
+    lost one is dropped as one word and commits nothing against chains that the lost one never loaded. The
+    same lost header behind a CONFIG rejected by a rule, which is dropped whole and starts no hunt, starts
+    a hunt of its own. The tester recovers CONFIG first, and a good core ends with no sticky fail."""
+    bench = ScanBench(dut)
+    await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
+    rng = random.Random(27)
+    model = bench.model
+    nodes = bench.num_nodes
+    configs = compare_configs(rng, nodes)
+    starts = {
+        "format error": [header(STATUS, 1, nodes)],
+        "wrong STATUS length": [header(STATUS, 0, nodes + 1)],
+        "CONFIG of the wrong length": [header(CONFIG, 0, nodes + 1)],
+        "CONFIG rejected by a rule": model.config_packet([DISABLED] * nodes),
+    }
+    problems = []
+    for label, stray in starts.items():
+        bench.submit(model.config_packet(configs))
+        bench.submit(model.mask_packet(x_free_masks(model)))
+        bench.submit(packet(CLEAR))
+        await bench.quiet()
+        # the tester's expected values come from a good machine over the planned sequence
+        good = copy.deepcopy(model)
+        planned = []
+        for _ in range(4):
+            words = with_expected(good, good.random_pattern(rng, FLAG_CAPTURE))
+            good.feed(words)
+            planned.append(words)
+        flush = with_expected(good, good.flush_packet())
+        lost = list(planned[2])
+        lost[0] ^= LENGTH_BIT
+        before = list(model.counters)
+        for words in (planned[0], planned[1], stray + lost, planned[3]):
+            bench.submit(words)
+        probe = bench.submit(status_packet(bench))[0]
+        await bench.quiet()
+        if model.counters[DROP_HDR_CRC] != before[DROP_HDR_CRC] + 1 or \
+                model.counters[DROP_UNCONFIGURED] <= before[DROP_UNCONFIGURED] or \
+                probe.status & (ST_UNCONFIGURED | ST_RESYNC) != ST_UNCONFIGURED | ST_RESYNC:
+            problems.append(f"model, {label}: counters {before} -> {model.counters}, probe status {probe.status:02x}")
+        problems += await state_problems(jtag, model, f"{label}, before the recovery")
+        # pattern 2 is lost: CONFIG, pattern 0 with discard-unload, MASK, then 1 onwards
+        recovery = [model.config_packet(configs), packet(PATTERN, FLAG_CAPTURE | FLAG_DISCARD, planned[0][1:-1]),
+                    model.mask_packet(x_free_masks(model)), planned[1], planned[2], planned[3], flush]
+        for words in recovery:
+            bench.submit(words)
+        status = bench.submit(status_packet(bench))[0]
+        await bench.quiet()
+        fails = [n for n in range(nodes) if status.words[1 + n] >> 31]
+        dut._log.info(f"{label}: drop counters {model.counters}, model fails {fails}, "
+                      f"sts_scan_fail {int(dut.sts_scan_fail.value)}")
+        if fails:
+            problems.append(f"model, {label}: nodes {fails} fail after the recovery")
+        if int(dut.sts_scan_fail.value):
+            problems.append(f"{label}: a good core ends with a sticky fail")
+        problems += await state_problems(jtag, model, f"{label}, after the recovery")
+        bench.check_cores()
+    assert not problems, "lost header behind a hunt start:\n  " + "\n  ".join(problems)
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_hunt_finds_header_at_once(dut):
+    """A hunt whose first word is a good header passes over no word, so the head stays configured: after a
+    format error and a wrong STATUS or CLEAR length the PATTERN right behind is taken and commits, and after a
+    PATTERN of the wrong length the PATTERN right behind is skipped in resync by its length."""
+    bench = ScanBench(dut)
+    await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
+    rng = random.Random(28)
+    model = bench.model
+    nodes = bench.num_nodes
+    configs = random_configs(rng, nodes, shifts=16, warmup=1)
+    await configure(bench, rng, configs)
+    problems = []
+    cases = [("format error", header(STATUS, 3, nodes), ST_COMMIT),
+             ("wrong STATUS length", header(STATUS, 0, nodes + 1), ST_COMMIT),
+             ("wrong CLEAR length", header(CLEAR, 0, 1), ST_COMMIT),
+             ("wrong PATTERN length", header(PATTERN, 0, model.geometry.pattern_words + 1), None)]
+    for label, stray, status in cases:
+        before = list(model.counters)
+        returned = bench.submit([stray] + model.random_pattern(rng, FLAG_CAPTURE))
+        probe = bench.submit(status_packet(bench))[0]
+        await bench.quiet()
+        expected_status = [status] if status is not None else []
+        if [entry.status & (ST_COMMIT | ST_UNCONFIGURED) for entry in returned] != expected_status or \
+                model.counters[DROP_HDR_CRC] != before[DROP_HDR_CRC] or probe.status & ST_UNCONFIGURED:
+            problems.append(f"model, {label}: returned status {[entry.status for entry in returned]}, counters "
+                            f"{before} -> {model.counters}, probe status {probe.status:02x}")
+        problems += await state_problems(jtag, model, label)
+        bench.submit(model.random_pattern(rng, FLAG_CAPTURE | FLAG_DISCARD))
+        await bench.quiet()
+    dut._log.info(f"drop counters {model.counters}")
+    assert not problems, "hunt that finds a header at once:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_one_header_crc_drop_per_hunt(dut):
+    """A hunt counts at most one header CRC drop. A format error followed by a lost PATTERN and a run of
+    words with bad CRC-8s counts one, and a lost PATTERN on its own counts one, its payload included. A
+    hunt ends when a header is taken by its length, so after a STATUS or a CONFIG the next hunt counts
+    its own bad word, whether a bad CRC-8, a format error or a wrong length started it."""
+    bench = ScanBench(dut)
+    await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
+    rng = random.Random(29)
+    model = bench.model
+    nodes = bench.num_nodes
+    configs = random_configs(rng, nodes, shifts=16, warmup=1)
+    await configure(bench, rng, configs)
+    problems = []
+    noise = [not_header(rng) for _ in range(40)]
+    lost = model.random_pattern(rng)
+    lost[0] ^= LENGTH_BIT
+    lost[1:-1] = [not_header(rng) for _ in lost[1:-1]]
+    problems += hunt_words(lost + noise)
+    stages = [("format error, lost PATTERN and noise", [header(STATUS, 1, nodes)] + lost + noise + lost[:1], 1),
+              ("STATUS ends the hunt, then one bad word", status_packet(bench) + noise[:1], 1),
+              ("recovery, then a lost PATTERN alone", model.config_packet(configs) + lost, 1),
+              ("STATUS ends the hunt, then a format error and noise", status_packet(bench)
+               + [header(STATUS, 1, nodes)] + noise[:3], 1),
+              ("recovery, then a wrong MASK length and noise", model.config_packet(configs)
+               + [header(MASK, 0, model.geometry.mask_words + 1)] + noise[:3], 1)]
+    for label, words, rise in stages:
+        before = model.counters[DROP_HDR_CRC]
+        bench.submit(words)
+        bench.submit(status_packet(bench))
+        await bench.quiet()
+        if model.counters[DROP_HDR_CRC] != before + rise:
+            problems.append(f"model, {label}: header CRC count {before} -> {model.counters[DROP_HDR_CRC]}")
+        problems += await state_problems(jtag, model, label)
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.flush_packet())
+    await bench.quiet()
+    dut._log.info(f"drop counters {model.counters}")
+    assert not problems, "one header CRC drop per hunt:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
 # The head's rules do not depend on the node count, and these long streams run on the small ring only.
 SMALL_RING_ONLY = ("test_unconfigured_after_reset",)
+
+# cocotb tests that fail on the current design, with the reason
+KNOWN_FAILURES = {}
 
 
 @pytest.mark.parametrize("num_nodes", [2, 16])
 def test_scan_errors(num_nodes):
-    leave_out = set(SMALL_RING_ONLY) if num_nodes > 2 else set()
+    leave_out = set(KNOWN_FAILURES) | (set(SMALL_RING_ONLY) if num_nodes > 2 else set())
     run_cocotb("test_scan_errors", f"tb_n{num_nodes}", num_nodes=num_nodes,
                testcase=cocotb_tests(globals(), leave_out))
+
+
+if KNOWN_FAILURES:
+    @pytest.mark.parametrize("case", [
+        pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
+        for case, reason in KNOWN_FAILURES.items()])
+    def test_scan_errors_known(case):
+        run_known_failure("test_scan_errors", "tb_n2", case, num_nodes=2)

@@ -8,8 +8,8 @@ import pytest
 from model.fr_scan_model import (
     CHAIN_MASK, CHAINS, CLEAR, CONFIG, DISABLED, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_RESYNC,
     DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, MASK, PATTERN, STATUS,
-    ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, NodeConfig,
-    ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
+    ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, ModelError,
+    NodeConfig, ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
     encode_rate, header, normal, packet, pad_config_payload, payload_slot, ring_config_payload, ring_config_words,
     ring_words, unring_words, unpack_words)
 
@@ -272,8 +272,8 @@ def test_head_rules():
     assert model.feed(bad) == []
     assert model.counters[DROP_HDR_CRC] == 1 and not model.configured and model.resync
     model.feed(good_config)
-    # wrong length PATTERN enters resync, then a plain PATTERN is skipped
-    model.feed(packet(PATTERN, 0, [0] * 3))
+    # wrong length PATTERN header enters resync, then a plain PATTERN is skipped
+    model.feed(packet(PATTERN, 0, [0] * 3)[:1])
     assert model.counters[DROP_LENGTH] == 1 and model.resync
     assert model.feed(pattern) == []
     assert model.counters[DROP_RESYNC] == 1
@@ -312,10 +312,10 @@ def test_length_checked_by_state():
     assert model.counters[DROP_UNCONFIGURED] == 2 and model.counters[DROP_LENGTH] == 0 and not model.resync
     # configured, a wrong length is a length drop, and in resync as well
     model.feed(model.config_packet(configs))
-    model.feed(packet(MASK, 0, [0] * 5))
+    model.feed([header(MASK, 0, 5)])
     assert model.counters[DROP_LENGTH] == 1 and model.resync
-    model.feed(packet(MASK, 0, [0] * 5))
-    assert model.counters[DROP_LENGTH] == 2 and model.resync
+    model.feed([header(MASK, 0, 5)])
+    assert model.counters[DROP_LENGTH] == 2 and model.resync and model.configured
     assert model.feed(model.mask_packet([0, 0])) == [] and model.counters[DROP_RESYNC] == 1
 
 
@@ -327,6 +327,82 @@ def test_unconfigured_format_error_and_hunt():
     assert model.counters[DROP_LENGTH] == 1
     returned = model.feed(packet(CLEAR))
     assert len(returned) == 1 and returned[0].words[0] == 0x600000EE
+
+
+def configured_pair():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    configs = [normal(4, 4), normal(2, 4)]
+    model.feed(model.config_packet(configs))
+    return model, configs
+
+
+def test_hunt_counts_first_bad_crc8():
+    model, configs = configured_pair()
+    pattern = model.random_pattern(random.Random(5))
+    lost = list(pattern)
+    lost[0] ^= 1 << 8
+    # a format error starts the hunt, still configured and out of resync
+    assert model.feed([header(STATUS, 2, 2)]) == []
+    assert model.hunting and model.configured and not model.resync
+    # the lost header behind it is counted once, and a second bad word in the same hunt is not
+    model.feed(lost[:1])
+    assert model.counters[DROP_HDR_CRC] == 1 and not model.configured and model.resync
+    model.feed([lost[0]])
+    assert model.counters[DROP_HDR_CRC] == 1
+    # the hunt ends at the CONFIG, so the next hunt counts its own bad word
+    assert model.feed(model.config_packet(configs))[0].status == ST_COMMIT | ST_DROPPED
+    assert not model.hunting
+    model.feed([header(MASK, 0, 3), lost[0]])
+    assert model.counters[DROP_HDR_CRC] == 2 and model.counters[DROP_LENGTH] == 2
+
+
+def test_hunt_finds_good_header_at_once():
+    model, _ = configured_pair()
+    model.feed([header(PATTERN, 0, 3)])
+    assert model.hunting and model.resync and model.configured
+    # a plain PATTERN of the right length right behind it is skipped by its length in resync
+    pattern = model.random_pattern(random.Random(6))
+    assert model.feed(pattern) == []
+    assert model.counters[DROP_RESYNC] == 1 and not model.hunting and model.configured
+    assert model.counters[DROP_HDR_CRC] == 0
+    status = model.feed(packet(STATUS, 0, [0, 0]))[0].status
+    assert status == ST_COMMIT | ST_DROPPED | ST_RESYNC
+
+
+def test_hunt_drops_unconfigured_alias_as_one_word():
+    model, configs = configured_pair()
+    # the MASK alias claims 40 words, more than the whole recovery behind it
+    alias = header(MASK, 0, 40)
+    noise = alias ^ 1
+    model.feed(packet(PATTERN, 0, [0] * 3)[:1])
+    model.feed([noise, alias, noise, alias])
+    assert model.counters[DROP_LENGTH] == 1 and model.counters[DROP_HDR_CRC] == 1
+    assert model.counters[DROP_UNCONFIGURED] == 2 and model.hunting and not model.configured
+    returned = model.feed(model.config_packet(configs) + [noise])
+    assert len(returned) == 1 and returned[0].status == ST_COMMIT | ST_DROPPED
+    # outside a hunt an unconfigured head still skips by the header length
+    model.feed(packet(CONFIG, 0, [0] * 3))
+    model.feed(model.config_packet([DISABLED, DISABLED]))
+    assert not model.hunting and not model.configured
+    assert model.feed([header(MASK, 0, 2)] + packet(CLEAR)) == []
+    assert model.feed([0] + packet(CLEAR))[0].status & ST_UNCONFIGURED
+
+
+def test_unknown_compare_without_commit():
+    # the cores are never loaded, so every response bit is unknown
+    cfg = compare(1, 0, 2)
+    model = ScanModel(num_nodes=2, chain_len=4)
+    model.feed(model.config_packet([cfg, DISABLED]))
+    model.feed(model.pattern_packet({0: [0, 0]}))
+    flush = model.flush_packet({0: [0b110, 0b110]})
+    broken = list(flush)
+    broken[-1] ^= 1
+    assert model.feed(broken)[0].status & ST_CRC_ERR
+    assert not model.nodes[0].fail and model.resync
+    model.feed(model.config_packet([cfg, DISABLED]))
+    model.feed(model.pattern_packet({0: [0, 0]}))
+    with pytest.raises(ModelError):
+        model.feed(flush)
 
 
 def test_capture_flag_and_discard():

@@ -1,4 +1,5 @@
 # Host and capture segment updates deferred to a packet boundary on the pads, checked against the model
+import copy
 import random
 
 import cocotb
@@ -9,8 +10,8 @@ from fr_jtag import IR_SEGNET, SEG_CAP, SEG_HOST, SEG_TOP, FrJtag, field, set_fi
 from fr_pads import CLK_PS, ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
 from fr_scan_stimulus import random_configs, x_free_masks
 from model.fr_scan_model import (
-    DROP_CAUSES, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_RESYNC, FLAG_CAPTURE, FLAG_DISCARD, MASK, PATTERN,
-    ST_DROPPED, STATUS, header, packet)
+    DROP_CAUSES, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_UNCONFIGURED, FLAG_CAPTURE, FLAG_DISCARD,
+    MASK, PATTERN, ST_DROPPED, STATUS, header, packet)
 
 # top segment
 TOP_PENDING = 22
@@ -68,15 +69,16 @@ async def setup(dut, seed, shifts=16):
     rng = random.Random(seed)
     model = bench.model
     configs = random_configs(rng, bench.num_nodes, shifts=shifts, warmup=2, enable=1.0)
-    # header CRC, then a MASK skipped while unconfigured, then a CONFIG with a bad CRC-16
-    wrong = [header(STATUS, 0, bench.num_nodes + 1)] + [0] * (bench.num_nodes + 1)
+    # header CRC, then a MASK dropped while unconfigured, then a CONFIG with a bad CRC-16
     steps = [lambda: [header(MASK, 0, 4) ^ 0x10],
              lambda: packet(MASK, 0, [0] * 4),
              lambda: corrupt_payload(model.config_packet(configs)),
              lambda: model.config_packet(configs),
              lambda: model.mask_packet(x_free_masks(model)),
-             # a wrong STATUS length, then a PATTERN with a bad CRC-16, one skipped in resync and one that ends it
-             lambda: wrong + [packet(STATUS, 0, wrong[1:])[-1]],
+             # A wrong STATUS length, then a PATTERN with a bad CRC-16, one skipped in resync and one that ends
+             # it. The wrong STATUS goes without payload, because a hunt over payload words with a bad CRC-8
+             # would make the head unconfigured.
+             lambda: [header(STATUS, 0, bench.num_nodes + 1)],
              lambda: corrupt_payload(model.random_pattern(rng)),
              lambda: model.random_pattern(rng),
              lambda: model.random_pattern(rng, FLAG_DISCARD)]
@@ -354,14 +356,22 @@ async def test_capture_update_open_handshake(dut):
 @cocotb.test()
 async def test_update_across_length_error(dut):
     """A drop-counter clear waits while a PATTERN with a good header CRC-8 but a length two words too long
-    is on the pads. The pads count that packet by its header, so their boundary falls inside the next
-    PATTERN, which the hunting head takes as a header and skips in resync. The clear must wait for the
-    end of that PATTERN, the length error is counted before the clear, and the stream goes on."""
+    is on the pads. The pads count that packet by its header, so they stop after the header and first
+    payload word of the next PATTERN. The head's hunt after the length error passes over payload words
+    with a bad CRC-8, so it is unconfigured when it finds that PATTERN's header, drops it as one word and
+    hunts on. The clear is applied as soon as the pads stop, after the length, header CRC and unconfigured
+    drops. A payload word behind the stop passes as a MASK header and is counted after the clear. The
+    tester then recovers CONFIG first, and the stream goes on."""
     bench, jtag, rng = await setup(dut, 93)
     model = bench.model
+    configs = list(model.geometry.configs)
+    before = list(model.counters)
     lead = model.random_pattern(rng)
     length = len(lead) - 2
     wrong = [header(PATTERN, 0, length + 2)] + model.random_pattern(rng)[1:]
+    payload = model.random_pattern(rng)[1:-1]
+    payload[1] = header(MASK, 0, 40)
+    following = packet(PATTERN, 0, payload)
     stream = Stream(bench)
     stream.send(lead)
     # the wrong-length PATTERN is cut short on the pads while the update is shifted in
@@ -375,41 +385,53 @@ async def test_update_across_length_error(dut):
     if pending != (1, 1, 0):
         problems.append(f"top, host, capture PENDING read {pending} inside the wrong-length PATTERN, "
                         f"expected (1, 1, 0)")
-    # the length error is counted when the header is taken, before the clear
-    waiting = list(model.counters)
-    waiting[DROP_LENGTH] = min(255, waiting[DROP_LENGTH] + 1)
-    if drop_counters(seen[SEG_HOST]) != waiting:
-        problems.append(f"drop counters {drop_counters(seen[SEG_HOST])} while the clear waits, expected {waiting}")
+    # the length error and the hunt's header CRC drop are counted as their words are taken, before the clear
+    scratch = copy.deepcopy(model)
+    scratch.feed(lead + wrong[:3])
+    if drop_counters(seen[SEG_HOST]) != scratch.counters:
+        problems.append(f"drop counters {drop_counters(seen[SEG_HOST])} while the clear waits, expected "
+                        f"{scratch.counters}")
     bench.submit(wrong[3:], model=False)
     stream.packets.append(wrong)
-    tail = [model.random_pattern(rng), model.random_pattern(rng), model.random_pattern(rng, FLAG_DISCARD),
-            model.random_pattern(rng), bad_status(bench), model.random_pattern(rng, FLAG_CAPTURE),
-            packet(STATUS, 0, [0] * bench.num_nodes)]
+    tail = [following, model.config_packet(configs), model.mask_packet(x_free_masks(model)),
+            model.random_pattern(rng, FLAG_DISCARD), model.random_pattern(rng), bad_status(bench),
+            model.random_pattern(rng, FLAG_CAPTURE), packet(STATUS, 0, [0] * bench.num_nodes)]
     for words in tail:
         stream.send(words)
     await finish(bench)
 
-    # the head skips the PATTERN after the wrong one, and the clear follows that skip
-    replay(bench, stream.packets, 2, after=clear_counters)
+    # the pads stop after word 1 of the PATTERN after the wrong one, and the clear is applied there
+    start = len(bench.expected)
+    for words in stream.packets[:2]:
+        bench.expected += model.feed(words)
+    bench.expected += model.feed(following[:2])
+    at_clear = [count - earlier for count, earlier in zip(model.counters, before)]
+    clear_counters(model)
+    bench.expected += model.feed(following[2:])
+    for words in stream.packets[3:]:
+        bench.expected += model.feed(words)
+    loosen_dropped(bench.expected[start - 1 if start else 0:])
     bench.check_returned()
     expected = [0] * DROP_CAUSES
-    expected[DROP_RESYNC] = 1
-    expected[DROP_PAYLOAD_CRC] = 1
-    if model.counters != expected:
-        problems.append(f"stimulus: model counters {model.counters}, expected {expected}")
+    for cause in (DROP_HDR_CRC, DROP_LENGTH, DROP_UNCONFIGURED):
+        expected[cause] = 1
+    if at_clear != expected or not model.counters[DROP_UNCONFIGURED] or not model.configured:
+        problems.append(f"stimulus: model counters rose by {at_clear} up to the clear and read {model.counters} "
+                        f"at the end, configured {model.configured}")
     pending, seen = await read_pending(jtag)
     if pending != (0, 0, 0):
         problems.append(f"top, host, capture PENDING read {pending} once the stream is quiet")
     if drop_counters(seen[SEG_HOST]) != model.counters:
-        problems.append(f"drop counters {drop_counters(seen[SEG_HOST])}, model with the clear after the skipped "
-                        f"PATTERN {model.counters}")
+        problems.append(f"drop counters {drop_counters(seen[SEG_HOST])}, model with the clear after word 1 of the "
+                        f"PATTERN behind the wrong one {model.counters}")
     if field(seen[SEG_HOST], HOST_RESYNC, 1) != int(model.resync):
         problems.append(f"RESYNC reads {field(seen[SEG_HOST], HOST_RESYNC, 1)}, model {int(model.resync)}")
     gaps = [(g, i, o) for g, i, o in stream.gaps(update_cycle) if g > 1]
     dut._log.info(f"pauses after the update (cycles, packet, word): {gaps[:12]}")
-    # the cut after word 2 of the wrong-length PATTERN is the stimulus, not a pause
-    inside = [(g, i, o) for g, i, o in gaps if i in (1, 2) and o != stream.lengths[i] - 1 and (i, o) != (1, 2)
-              and g > 8]
+    # the cut after word 2 of the wrong-length PATTERN is the stimulus, and the stop after word 1 of the
+    # next one is where the clear is applied
+    inside = [(g, i, o) for g, i, o in gaps if i in (1, 2) and o != stream.lengths[i] - 1
+              and (i, o) not in ((1, 2), (2, 1)) and g > 8]
     if inside:
         problems.append(f"the pads paused inside a packet while the clear waited: {inside}")
     assert not problems, "update across a length error:\n  " + "\n  ".join(problems)
