@@ -125,6 +125,16 @@ def logical_cells(rng, mem, repair_value, count, value=1):
     return faults
 
 
+def takes_repair(repair_value, row_repair=True):
+    """The repair still has a free spare column, or a spare row that is free and not bad, so one more stuck
+    cell in the main array is repaired."""
+    repair = mm.Repair.decode(repair_value)
+    if repair.c0v + repair.c1v < 2:
+        return True
+    return row_repair and any(not valid and not bad for valid, bad in ((repair.r0v, repair.bad0),
+                                                                        (repair.r1v, repair.bad1)))
+
+
 def fail_log_agrees(mems, faults, repairs, elements, background):
     """The model's two fail logs (operation by operation and the stuck-at shortcut) agree on every memory."""
     wrong = []

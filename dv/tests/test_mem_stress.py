@@ -21,6 +21,13 @@ from test_mem_top import check_steps, popcount  # noqa: E402
 
 SEED = int(os.environ.get("FR_MEM_SEED", "1"))
 
+# A request sent after START needs a run with more than REQUEST_MARGIN cycles left, enough for one scan of
+# the open MBIST segment and its settle (about 1,600 cycles). A fuse request takes two scans there, the
+# first to open its segment (about 2,500 cycles), so in a run of at most FUSE_REQUEST_MARGIN cycles it goes
+# into START's own scan.
+REQUEST_MARGIN = 1800
+FUSE_REQUEST_MARGIN = 3200
+
 # top segment bits
 TOP_REPAIR_DONE, TOP_BUSY, TOP_DONE, TOP_FAIL, TOP_UNREPAIRABLE = 9, 10, 11, 12, 13
 TOP_FULL, TOP_PROG_ERR, TOP_FLAG = 14, 15, 16
@@ -134,7 +141,18 @@ async def run_probed(bench, problems, label, intrusion=None):
     busy_mark = len(bench.busy_rises)
     sense_mark = len(bench.senses)
     falls_mark = len(bench.done_falls)
-    await bench.mbist_write([(0, 1, 1)])
+
+    # fuse request in START's scan: the MBIST update crosses first, so the fuse update finds the run busy
+    with_start = intrusion in ("program", "reload") and REQUEST_MARGIN < cycles <= FUSE_REQUEST_MARGIN
+    if with_start:
+        both = 1 << SEG_MBIST | 1 << SEG_FUSE
+        if jtag.open_mask != both:
+            await jtag.open(both)
+        fuse_value = set_field(jtag.shadow[SEG_FUSE], 0 if intrusion == "program" else 1, 1, 1)
+        await jtag.segnet({SEG_MBIST: set_field(jtag.shadow[SEG_MBIST], 0, 1, 1), SEG_FUSE: fuse_value})
+        await jtag.idle(24)
+    else:
+        await bench.mbist_write([(0, 1, 1)])
     await wait_level(dut.sts_mbist_busy, 1, 2000, f"{label}MBIST did not start")
     started = bench.cycle()
 
@@ -144,7 +162,12 @@ async def run_probed(bench, problems, label, intrusion=None):
     # one request that meets the run
     sent = None
     stored = None
-    if intrusion is not None and left() > 1800:
+    if with_start:
+        if dut.sts_mbist_busy.value == 1:
+            sent = intrusion
+        else:
+            problems.append(f"{label}the run ended before the {intrusion} request sent with START was checked")
+    elif intrusion is not None and left() > REQUEST_MARGIN:
         if intrusion in ("start", "ins_write"):
             await bench.focus(SEG_MBIST)
             if intrusion == "start":
@@ -547,11 +570,21 @@ async def test_program_errors(dut):
     label = f"seed {SEED} weak bit: "
     for m in order[:2]:
         bench.add_faults(m, stress.logical_cells(rng, bench.mems[m], bench.model.repairs[m], 1))
+
+    # The preloaded image can leave both memories with every spare in use, so their new cells are
+    # unrepairable and the pass has no record. One more memory that still takes a repair gets a cell then.
+    row_repair = bench.model.row_repair
+    if not any(stress.takes_repair(bench.model.repairs[m], row_repair) for m in order[:2]):
+        open_mems = [m for m in order[2:] if stress.takes_repair(bench.model.repairs[m], row_repair)]
+        assert open_mems, f"{label}scenario: no memory of the preloaded image takes a repair"
+        m = open_mems[0]
+        bench.add_faults(m, stress.logical_cells(rng, bench.mems[m], bench.model.repairs[m], 1))
     elements, background = stress.random_program(rng, length=rng.randint(2, 5))
     await bench.load_program(elements, background)
     await run_probed(bench, problems, label)
     planned, _ = mm.program_pass(bench.model.array, bench.model.repairs, bench.model.changed)
     new_bits = [bit for bit in range(mm.FUSE_BITS) if (planned >> bit) & 1 and not (bench.model.array >> bit) & 1]
+    assert new_bits, f"{label}scenario: the pass adds no fuse bit"
     weak_bit = rng.choice(new_bits)
     bench.otp_load(bench.model.array, 1 << weak_bit)
     await bench.program_fuses()
@@ -740,13 +773,8 @@ REGRESSION_SEEDS = [2, 3, 4]
 # cocotb tests that fail on the current design, with the reason; they fail on every seed
 KNOWN_FAILURES = {}
 
-# single items that fail, with the reason; both are faults of this test's own scenario, not of the design
-KNOWN_ITEM_FAILURES = {
-    ("test_random_passes", 4): "pass 2 runs a 2,240-cycle program and the PROGRAM sent during it crosses only after "
-                               "the run has ended, so the scenario's margin for the TAP scan is too small",
-    ("test_program_errors", 4): "the planned pass adds no new fuse bit, so the weak-bit choice draws from an empty "
-                                "list",
-}
+# single items that fail on one seed, with the reason
+KNOWN_ITEM_FAILURES = {}
 
 
 def known_reason(testcase, seed):

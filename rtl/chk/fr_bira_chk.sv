@@ -47,12 +47,15 @@ module fr_bira_chk #(
   localparam [1:0] UNREPAIRABLE = 2'd3;
   localparam [1:0] REPAIRED = 2'd2;
 
-  // State before the first reset is random, so nothing is checked until then.
-  // A reset that is already low at the start has no falling edge, so a clock
-  // edge in reset arms the checks too.
+  // Checks start once a clock edge has been seen in reset, because the state
+  // before it is random. Edges at time zero do not count. They come from
+  // initial values settling, and a reset net that starts low leaves the flops
+  // behind it unreset until a real clock edge.
   reg reset_seen;
   initial reset_seen = 1'b0;
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen <= 1'b1;
+  end
 
   // Bitmaps have no reset and are cleared by the first step start.
   reg cleared;

@@ -18,10 +18,13 @@ module fr_cover_host_chk (
   `include "fr_pkt.vh"
   `include "fr_seg.vh"
 
+  // Cover points count once a clock edge has been seen in reset, because the
+  // state before it is random. Edges at time zero do not count, because they
+  // come from initial values settling.
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire checking = rst_n && reset_seen_q;
 
@@ -109,8 +112,8 @@ module fr_cover_cap_chk #(
 
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire checking = rst_n && reset_seen_q;
 
@@ -168,8 +171,8 @@ module fr_cover_mbist_chk (
 
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire         checking = rst_n && reset_seen_q;
 
@@ -245,8 +248,8 @@ module fr_cover_coll_chk #(
 
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire checking = rst_n && reset_seen_q;
 
@@ -272,8 +275,8 @@ module fr_cover_bira_chk (
 
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire checking = rst_n && reset_seen_q;
 
@@ -302,8 +305,8 @@ module fr_cover_fuse_chk (
 
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire checking = rst_n && reset_seen_q;
 

@@ -29,14 +29,16 @@ module fr_node_chk (
     input logic        node_fail
 );
 
-  // Random initial state can present a clock edge before the first reset,
-  // so the properties only run once a reset has been seen.
+  // Properties run once a clock edge has been seen in reset, because the state
+  // before it is random. Edges at time zero do not count. They come from
+  // initial values settling, and a reset net that starts low leaves the flops
+  // behind it unreset until a real clock edge.
   logic armed;
 
   initial armed = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) armed <= 1'b1;
+    if (!rst_n && $time != 0) armed <= 1'b1;
   end
 
   // slot positions from the geometry, kept apart from the slot engine

@@ -32,11 +32,14 @@ module fr_node_ring_chk #(
   localparam [3:0] OP_PATTERN = 4'd3;
   localparam [3:0] OP_FLUSH = 4'd4;
 
-  // Checks start at the first reset, because the state before it is random.
+  // Checks start once a clock edge has been seen in reset, because the state
+  // before it is random. Edges at time zero do not count. They come from
+  // initial values settling, and a reset net that starts low leaves the flops
+  // behind it unreset until a real clock edge.
   logic reset_seen_q;
   initial reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   end
   wire                checking = rst_n && reset_seen_q;
 
