@@ -733,10 +733,20 @@ after Update-DR waits on the TCK side until TCK runs again, for example in
 Run-Test/Idle.
 
 A second update to the same segment before it is applied replaces the first.
-An update that sets no action bit and leaves every field at its current value
-is ignored and leaves a pending update in place, so a read-back scan never
-undoes a pending change. A capture-segment CLEAR also applies the field values
-sent with it.
+The capture segment works as a shadow register: its fields read back the
+values last written, whether these are still pending or already in effect, and
+PENDING shows that an update is waiting to be applied. An update that sets no
+action bit and writes exactly the values that the fields read back is ignored,
+so a read-back scan never disturbs a pending change. Any other update replaces
+the pending one, and this includes an update that writes back the values in
+effect, which withdraws the pending change. For example, with SETTLE at 1 an
+update that sets it to 3 waits behind a packet, and SETTLE then reads 3 with
+PENDING set. A second update that writes 1 replaces it, SETTLE reads 1 once
+that update has crossed, and no capture runs with a SETTLE of 3. The second update is still applied at
+the next quiet point like any other, so PENDING stays set until then. A
+capture-segment CLEAR is never ignored and also applies the field values sent
+with it. The host segment has action bits only, so a host update without one
+is ignored.
 
 Bus efficiency
 ~~~~~~~~~~~~~~
@@ -1236,7 +1246,8 @@ fields, the low bits of the segment, to the ``clk`` side. The read view is the
 latest status snapshot, which the ``clk`` side refreshes continuously, so
 status can be a few TCK cycles old: a ``clk`` side change is seen by a
 Capture-DR at most 9 TCK cycles later. Write fields read back their current
-values and an action bit reads 0. The updates of one Update-DR cross one
+values (the capture segment's the values last written, see TCK updates of the
+host and capture segments) and an action bit reads 0. The updates of one Update-DR cross one
 segment at a time, lowest index first, and a segment update that is still
 queued when the next Update-DR comes is replaced by the newer one.
 
@@ -1428,7 +1439,8 @@ above.
    * - 60, 61, 62
      - TIMEOUT, PENDING, BUSY
      - read
-     - sticky timeout, update waiting, sequence running (until the release)
+     - sticky timeout, an update is waiting to be applied, sequence running
+       (until the release)
 
 .. list-table:: MBIST segment
    :header-rows: 1
@@ -1560,7 +1572,9 @@ Requests that meet
    * - Requests
      - Outcome
    * - Two host or two capture updates before the first is applied
-     - The later replaces the earlier.
+     - The later replaces the earlier, also when it writes back the capture
+       fields in effect. A capture update with no action bit that writes the
+       values the fields read back (the last written) is ignored.
    * - Host or capture update while a packet or capture is in flight
      - Deferred. The packet in flight at the pads is taken whole, the next one
        waits, and the update is applied once the ring is empty and no capture

@@ -782,20 +782,20 @@ async def release_ack(bench, domain):
     return get_sim_time("ps")
 
 
-async def pending_problems(jtag, old_fields):
-    """PENDING through SNAPSHOT and the capture segment, BUSY and the old field values, while an update waits
-    with no sequence running."""
+async def pending_problems(jtag, written_fields, label="while the update waits"):
+    """PENDING through SNAPSHOT and the capture segment, BUSY, and the field values last written, while an
+    update waits with no sequence running. The read shifts the shadow back in, which is the last write."""
     problems = []
     top = await jtag.snapshot()
     seen = await jtag.read_seg(SEG_CAP)
     if field(top, TOP_PENDING, 1) != 1:
-        problems.append("top segment PENDING reads 0 while the update waits")
+        problems.append(f"{label}: top segment PENDING reads 0")
     if (field(seen, CAP_PENDING, 1), field(seen, BUSY, 1)) != (1, 0):
-        problems.append(f"capture segment PENDING {field(seen, CAP_PENDING, 1)}, BUSY {field(seen, BUSY, 1)} while "
-                        f"the acknowledge is held with no sequence running, expected 1 and 0")
-    if capture_fields(seen) != old_fields:
-        problems.append(f"SETTLE, WINDOW, PULSES, DOMAIN_EN read {capture_fields(seen)} while the update waits, "
-                        f"expected the old {old_fields}")
+        problems.append(f"{label}: capture segment PENDING {field(seen, CAP_PENDING, 1)}, BUSY {field(seen, BUSY, 1)} "
+                        f"with no sequence running, expected 1 and 0")
+    if capture_fields(seen) != written_fields:
+        problems.append(f"{label}: SETTLE, WINDOW, PULSES, DOMAIN_EN read {capture_fields(seen)}, expected the "
+                        f"last written {written_fields}")
     return problems
 
 
@@ -812,9 +812,9 @@ OLD_FIELDS = (1, 1, 0, ALL_DOMAINS)
 
 async def update_behind_handshake(dut, seed, status_first):
     """A capture-segment update shifted in when no packet is in flight but domain 0's acknowledge is still
-    held from the last capture: PENDING reads 1, BUSY 0 and the fields their old values, the head takes no
-    packet, and the update is applied whole only after the acknowledge falls. Every later capture runs on
-    all the new fields."""
+    held from the last capture: PENDING reads 1, BUSY 0 and the fields the values just written, the head
+    takes no packet, and the update is applied whole only after the acknowledge falls. Every later capture
+    runs on all the new fields."""
     bench, jtag, rng, pins, out, clock = await setup(dut, seed)
     model = bench.model
     release = 4000
@@ -845,7 +845,7 @@ async def update_behind_handshake(dut, seed, status_first):
     bench.submit(status_packet(bench))
     bench.submit(model.random_pattern(rng))
     bench.submit(model.flush_packet())
-    problems += await pending_problems(jtag, OLD_FIELDS)
+    problems += await pending_problems(jtag, (new_settle, new_window, pulse_field(new_pulses), new_domains))
     if len(bench.accepted) != taken:
         problems.append(f"the head took {len(bench.accepted) - taken} words of the {len(first)}-word "
                         f"{'STATUS' if status_first else 'PATTERN'} offered first while the update waited")
@@ -886,6 +886,47 @@ async def test_update_waits_for_handshake(dut):
 async def test_update_waits_for_handshake_status(dut):
     """The update behind an open handshake, with a STATUS queued next: it too waits for the update."""
     await update_behind_handshake(dut, 80, status_first=True)
+
+
+@cocotb.test()
+async def test_update_withdrawn(dut):
+    """A capture update that changes every field waits behind a capture PATTERN cut short on the pads, and
+    the fields read back its values with PENDING set. A second update writes back the values in effect:
+    the fields read them at once, PENDING stays set until the packet ends, a read-back scan in between
+    changes nothing, and every capture runs on the old fields."""
+    bench, jtag, rng, pins, out, clock = await setup(dut, 82)
+    model = bench.model
+    start = get_sim_time("ps")
+    words = model.random_pattern(rng, FLAG_CAPTURE)
+    bench.submit(words[:3])
+    await bench.cycles(40)
+    new_pulses = [2, 4, 1, 3]
+    await jtag.segnet({SEG_CAP: capture_value(jtag, 4, 3, new_pulses, 0b0111)})
+    await jtag.idle(8)
+    problems = await pending_problems(jtag, (4, 3, pulse_field(new_pulses), 0b0111), "after the first update")
+    await jtag.segnet({SEG_CAP: capture_value(jtag, 1, 1, [1] * NUM_DOMAINS)})
+    await jtag.idle(8)
+    problems += await pending_problems(jtag, OLD_FIELDS, "after the update that writes back the fields in effect")
+    problems += await pending_problems(jtag, OLD_FIELDS, "after a read-back scan")
+
+    bench.submit(words[3:])
+    for _ in range(2):
+        bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.random_pattern(rng))
+    await finish(bench, out)
+    problems += await applied_problems(jtag, OLD_FIELDS)
+    sequences = pins.captures(after=start)
+    if len(sequences) != 3:
+        problems.append(f"{len(sequences)} captures for 3 capture patterns")
+    else:
+        # the pads stop behind the cut PATTERN until the second update is applied, so the shifts after the
+        # first release wait for the next packet
+        for index, capture in enumerate(sequences):
+            problems += table_problems(pins, capture, 1, 1, [1] * NUM_DOMAINS, f"capture {index}",
+                                       shift_after=index > 0)
+    assert not problems, "withdrawn capture update:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
 
 
 def packet_spans(bench, lengths):
@@ -935,7 +976,7 @@ async def test_update_behind_stream(dut):
     problems = []
     if not bench.queue:
         problems.append("stimulus: the stream had ended when the update was shifted in")
-    problems += await pending_problems(jtag, OLD_FIELDS)
+    problems += await pending_problems(jtag, (new_settle, new_window, pulse_field(new_pulses), new_domains))
     await bench.cycles(40)
     if not (to_int(dut.cap_ack) or 0) & 1:
         problems.append("stimulus: domain 0's acknowledge is no longer held")

@@ -162,6 +162,9 @@ async def test_top_pending(dut):
         dut._log.info(f"host update {host}, capture update {capture}: top, host, capture PENDING {bits}")
         assert bits == (int(host or capture), int(host), int(capture)), \
             f"host update {host}, capture update {capture}: top, host, capture PENDING read {bits}"
+        # the capture fields read back the last write, pending or not
+        assert field(seen[SEG_CAP], *WINDOW) == window, \
+            f"WINDOW reads {field(seen[SEG_CAP], *WINDOW)} while the update waits, last written {window}"
 
         # the rest of the packet lets the head reach a quiet boundary and apply the updates
         bench.submit(words[cut:])

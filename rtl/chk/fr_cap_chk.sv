@@ -16,7 +16,13 @@ module fr_cap_chk #(
     input logic [  NUM_DOMAINS-1:0] domain_en_q,
     input logic [2*NUM_DOMAINS-1:0] pulses_cfg_q,
     input logic [              7:0] settle_q,
-    input logic [              7:0] window_q
+    input logic [              7:0] window_q,
+    input logic [             11:0] timeout_q,
+    input logic [             11:0] release_q,
+    input logic                     tap_wr_cap,
+    input logic [             52:0] tap_wr_cap_data,
+    input logic [             63:0] seg_cap_rd,
+    input logic                     cap_upd_pending
 );
 
   genvar d;
@@ -195,6 +201,88 @@ module fr_cap_chk #(
 
   reset_outputs :
   assert property (@(posedge clk) !rst_n && reset_edges == 2'd2 |-> scan_en && cap_req == '0);
+
+  // Segment fields as a shadow register. The read-back is the last write, pending or
+  // applied, with the enable and pulse bits of absent domains reading zero.
+  localparam FIELDS_W = 52;
+  localparam CLEAR_BIT = 52;
+
+  logic [FIELDS_W-1:0] used_mask;
+  logic [FIELDS_W-1:0] applied;
+
+  always_comb begin
+    used_mask = {FIELDS_W{1'b1}};
+    for (int i = NUM_DOMAINS; i < 4; i++) begin
+      used_mask[40+i] = 1'b0;
+      used_mask[44+2*i+:2] = 2'b00;
+    end
+    applied = '0;
+    applied[7:0] = settle_q;
+    applied[15:8] = window_q;
+    applied[27:16] = timeout_q;
+    applied[39:28] = release_q;
+    applied[40+:NUM_DOMAINS] = domain_en_q;
+    applied[44+:2*NUM_DOMAINS] = pulses_cfg_q;
+  end
+
+  wire [FIELDS_W-1:0] fields_rd = seg_cap_rd[FIELDS_W-1:0];
+  wire [FIELDS_W-1:0] fields_wr = tap_wr_cap_data[FIELDS_W-1:0] & used_mask;
+  wire write_ignored = tap_wr_cap && !tap_wr_cap_data[CLEAR_BIT] && (fields_wr == fields_rd);
+
+  logic write_q;
+  logic ignored_q;
+  logic [FIELDS_W-1:0] fields_wr_q;
+  logic pending_q;
+  logic busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q     <= 1'b0;
+      ignored_q   <= 1'b0;
+      fields_wr_q <= '0;
+      pending_q   <= 1'b0;
+      busy_q      <= 1'b0;
+    end else begin
+      write_q     <= tap_wr_cap;
+      ignored_q   <= write_ignored;
+      fields_wr_q <= fields_wr;
+      pending_q   <= cap_upd_pending;
+      busy_q      <= cap_busy;
+    end
+  end
+
+  wire applied_now = pending_q && !cap_upd_pending && !busy_q;
+
+  readback_is_last_write :
+  assert property (@(posedge clk) disable iff (!checking) write_q |-> fields_rd == fields_wr_q);
+
+  readback_only_on_write :
+  assert property (@(posedge clk) disable iff (!checking) !tap_wr_cap |=> $stable(fields_rd));
+
+  readback_applied_when_idle :
+  assert property (@(posedge clk) disable iff (!checking) !cap_upd_pending |-> fields_rd == applied);
+
+  ignored_write_keeps_pending :
+  assert property (@(posedge clk) disable iff (!checking) ignored_q |-> cap_upd_pending == pending_q);
+
+  accepted_write_pends :
+  assert property (@(posedge clk) disable iff (!checking) write_q && !ignored_q |-> cap_upd_pending);
+
+  // status bits of the read view
+  wire [3:0] dead_rd = 4'(dead);
+
+  status_layout :
+  assert property (@(posedge clk) disable iff (!checking)
+      seg_cap_rd[63:61] == {1'b0, cap_busy, cap_upd_pending} && seg_cap_rd[59:56] == dead_rd &&
+      seg_cap_rd[55:52] == 4'd0);
+
+  // TIMEOUT clears only with an applied CLEAR, and the fields change only as a
+  // pending write is applied, never inside a sequence.
+  timeout_cleared_by_apply :
+  assert property (@(posedge clk) disable iff (!checking) $fell(seg_cap_rd[60]) |-> applied_now);
+
+  applied_only_from_pending :
+  assert property (@(posedge clk) disable iff (!checking) !$stable(applied) |-> applied_now);
 
 endmodule
 

@@ -3,7 +3,8 @@
 // acknowledged waits WINDOW, raises scan_en, waits SETTLE again and pulses cap_done.
 // Each domain finishes its four-phase handshake on its own (request down, acknowledge
 // down) while the next pattern shifts, under the TIMEOUT and RELEASE bounds. Segment
-// writes are held as pending and applied only while the scan path is quiet.
+// writes are held as pending and applied only while the scan path is quiet, and the
+// fields read back the last write, pending or applied.
 module fr_cap (
     clk,
     rst_n,
@@ -84,7 +85,7 @@ module fr_cap (
   wire [FR_CAP_PULSES_W-1:0] pulses_rd;
   wire [FR_CAP_DEAD_W-1:0] dead_rd;
 
-  // pending update
+  // last write, pending until applied
   reg pend_q;
   reg [FR_SEG_CAP_WR_W-1:0] pend_data_q;
   wire write_accept;
@@ -121,8 +122,8 @@ module fr_cap (
     for (g = 0; g < MAX_DOMAINS; g = g + 1) begin : g_rd
       localparam LSB = FR_CAP_PULSE_W * g;
       if (g < NUM_DOMAINS) begin : g_used
-        assign domain_en_rd[g] = domain_en_q[g];
-        assign pulses_rd[LSB+:FR_CAP_PULSE_W] = pulses_cfg_q[LSB+:FR_CAP_PULSE_W];
+        assign domain_en_rd[g] = pend_data_q[FR_CAP_DOMAIN_EN_LSB+g];
+        assign pulses_rd[LSB+:FR_CAP_PULSE_W] = pend_data_q[FR_CAP_PULSES_LSB+LSB+:FR_CAP_PULSE_W];
         assign dead_rd[g] = dead[g];
       end else begin : g_unused
         assign domain_en_rd[g] = 1'b0;
@@ -132,10 +133,20 @@ module fr_cap (
     end
   endgenerate
 
-  assign cfg_rd = {pulses_rd, domain_en_rd, release_q, timeout_q, window_q, settle_q};
+  assign cfg_rd = {
+    pulses_rd,
+    domain_en_rd,
+    pend_data_q[FR_CAP_RELEASE_LSB+:FR_CAP_RELEASE_W],
+    pend_data_q[FR_CAP_TIMEOUT_LSB+:FR_CAP_TIMEOUT_W],
+    pend_data_q[FR_CAP_WINDOW_LSB+:FR_CAP_WINDOW_W],
+    pend_data_q[FR_CAP_SETTLE_LSB+:FR_CAP_SETTLE_W]
+  };
 
-  // A write equal to the applied fields with no CLEAR is ignored and leaves any
-  // pending write in place, so a read-back scan never undoes a pending change.
+  // The write register holds the last write and is reset with the fields, so after
+  // an apply it equals them and the read-back needs no mux. A write equal to it with
+  // no CLEAR is ignored, so a read-back scan never disturbs a pending change, and
+  // any other write replaces the pending one, even one that restores the applied
+  // fields.
   assign write_accept = tap_wr_cap && (tap_wr_cap_data[FR_CAP_CLEAR] ||
       (tap_wr_cap_data[CFG_W-1:0] != cfg_rd));
   assign apply = pend_q && host_quiet && (seq_q == SEQ_IDLE) && !(|dom_running) && !cap_start &&
@@ -148,8 +159,17 @@ module fr_cap (
     else if (apply) pend_q <= 1'b0;
   end
 
-  always @(posedge clk) begin
-    if (write_accept) pend_data_q <= tap_wr_cap_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_data_q <= {FR_SEG_CAP_WR_W{1'b0}};
+      pend_data_q[FR_CAP_SETTLE_LSB+:FR_CAP_SETTLE_W] <= FR_CAP_SETTLE_RESET;
+      pend_data_q[FR_CAP_WINDOW_LSB+:FR_CAP_WINDOW_W] <= FR_CAP_WINDOW_RESET;
+      pend_data_q[FR_CAP_TIMEOUT_LSB+:FR_CAP_TIMEOUT_W] <= FR_CAP_TIMEOUT_RESET;
+      pend_data_q[FR_CAP_RELEASE_LSB+:FR_CAP_RELEASE_W] <= FR_CAP_RELEASE_RESET;
+      pend_data_q[FR_CAP_DOMAIN_EN_LSB+:FR_CAP_DOMAIN_EN_W] <= FR_CAP_DOMAIN_EN_RESET;
+    end else if (write_accept) begin
+      pend_data_q <= tap_wr_cap_data;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
