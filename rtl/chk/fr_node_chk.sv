@@ -8,6 +8,7 @@ module fr_node_chk (
     input logic        word_trailer,
     input logic        trailer_commit,
     input logic        pkt_clear_q,
+    input logic        pkt_status_q,
     input logic        pkt_pattern_q,
     input logic        pkt_discard_q,
     input logic        slot_live,
@@ -106,6 +107,19 @@ module fr_node_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       word_trailer && pkt_pattern_q && pkt_discard_q |-> pend_valid_q == 2'b00);
 
+  // pending entries one cycle back
+  logic [1:0] pend_last;
+
+  always_ff @(posedge clk) pend_last <= pend_valid_q;
+
+  a_abort_drops_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      word_trailer && !trailer_commit && !pkt_status_q && !pkt_clear_q |=> pend_valid_q == 2'b00);
+
+  a_status_abort_keeps_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      word_trailer && !trailer_commit && (pkt_status_q || pkt_clear_q) |=> pend_valid_q == pend_last);
+
   a_mask_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
 
@@ -124,6 +138,7 @@ bind fr_node fr_node_chk u_chk (
     .word_trailer  (word_trailer),
     .trailer_commit(trailer_commit),
     .pkt_clear_q   (pkt_clear_q),
+    .pkt_status_q  (pkt_status_q),
     .pkt_pattern_q (pkt_pattern_q),
     .pkt_discard_q (pkt_discard_q),
     .slot_live     (slot_live),
