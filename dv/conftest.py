@@ -21,6 +21,7 @@ GROUP_SECONDS = {
     "tb_n2_stress1": 280,
     "tb_n2_review": 420,
     "tb_n16_stress": 330,
+    "test_tap_stress": 240,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
     "tb_n16_checks": 260,
     "test_scan_nocmp": 240,

@@ -1,0 +1,1578 @@
+# Seeded random stress of the TAP and segment network at the top, with a register model of every segment
+import copy
+import random
+
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+from fr_jtag import FrJtag
+from fr_pads import CLK_PS, SCAN_MEM_LIST, ScanBench, to_int
+from fr_scan_stimulus import random_configs, x_free_masks
+from model.fr_scan_model import CLEAR, FLAG_DISCARD, STATUS, crc8, packet
+
+# TAP
+
+IR_BITS = 4
+IR_CAPTURE = 0b0001
+IR_IDCODE = 0b0001
+IR_SEGNET = 0b1000
+IR_SNAPSHOT = 0b1001
+IDCODE = 0x1F0DF001
+
+TLR, RTI, SELDR, CAPDR, SHDR, EX1DR, PADR, EX2DR, UPDR, SELIR, CAPIR, SHIR, EX1IR, PAIR, EX2IR, UPIR = range(16)
+STATE_NAMES = ["Test-Logic-Reset", "Run-Test/Idle", "Select-DR", "Capture-DR", "Shift-DR", "Exit1-DR", "Pause-DR",
+               "Exit2-DR", "Update-DR", "Select-IR", "Capture-IR", "Shift-IR", "Exit1-IR", "Pause-IR", "Exit2-IR",
+               "Update-IR"]
+# next state for TMS 0 and TMS 1
+NEXT = {
+    TLR: (RTI, TLR), RTI: (RTI, SELDR), SELDR: (CAPDR, SELIR), CAPDR: (SHDR, EX1DR), SHDR: (SHDR, EX1DR),
+    EX1DR: (PADR, UPDR), PADR: (PADR, EX2DR), EX2DR: (SHDR, UPDR), UPDR: (RTI, SELDR), SELIR: (CAPIR, TLR),
+    CAPIR: (SHIR, EX1IR), SHIR: (SHIR, EX1IR), EX1IR: (PAIR, UPIR), PAIR: (PAIR, EX2IR), EX2IR: (SHIR, UPIR),
+    UPIR: (RTI, SELDR),
+}
+
+# segments, numbered from the TDO end
+TOP, HOST, CAP, MBIST, BIRA, FUSE = range(6)
+NUM_SEGS = 6
+SEG_BITS = {TOP: 32, HOST: 64, CAP: 64, MBIST: 96, BIRA: 96, FUSE: 64}
+WRITE_BITS = {TOP: 1, HOST: 2, CAP: 53, MBIST: 62, BIRA: 4, FUSE: 14}
+SEG_NAMES = ["top", "host", "capture", "MBIST", "BIRA", "fuse"]
+
+# capture segment write fields as (lsb, width, reset value)
+CAP_FIELDS = {"SETTLE": (0, 8, 1), "WINDOW": (8, 8, 1), "TIMEOUT": (16, 12, 100), "RELEASE": (28, 12, 100),
+              "DOMAIN_EN": (40, 4, 0xF), "PULSES": (44, 8, 0)}
+CAP_FIELD_MASK = (1 << 52) - 1
+CAP_CLEAR = 52
+CAP_RESET = sum(reset << lsb for lsb, _, reset in CAP_FIELDS.values())
+PULSE_RESET = 20
+SENSE_RESET = 2
+
+# MBIST segment
+MB_START = 0
+MB_INS_WRITE = 5
+MB_BG_WRITE = 26
+
+# The capture segment is a shadow register: its fields read back the values last written, pending or in
+# effect, and an update is ignored only when it sets no action and writes exactly what they read back.
+# False models the earlier rule, in which they read the values in effect and an update equal to those
+# was ignored.
+CAPTURE_READS_PENDING = True
+
+# the scan build's memory list: one 16 x 4 x 8 memory per group, all tested in step 0
+NUM_MEMS = len(SCAN_MEM_LIST)
+MEM_ROWS = 16
+MEM_COLS = 4
+
+TCK_NS = 20
+CLK_NS = CLK_PS / 1000
+
+# Pacing of the stress, not figures of the specification, which bounds each delivery but not how soon
+# the TCK side takes the next queued update. A later Update-DR that writes segments comes at least this
+# many TCK cycles after the last one, so that its updates never meet queued ones, and the model then
+# takes every earlier update as delivered. Only op_queue_meet breaks the rule, on purpose.
+TCK_PER_UPDATE = 12
+TCK_UPDATE_BASE = 24
+
+
+def bits(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def put(value, lsb, width, new):
+    mask = ((1 << width) - 1) << lsb
+    return (value & ~mask) | ((new << lsb) & mask)
+
+
+class TestbenchError(Exception):
+    """The stress broke one of its own rules; never a finding about the design."""
+
+
+class PlanRejected(Exception):
+    """A planned sequence would write unknown bits or start an unsafe March program."""
+
+
+class GapTooShort(Exception):
+    def __init__(self, needed):
+        super().__init__(f"{needed} more TCK cycles needed")
+        self.needed = needed
+
+
+# March programs that cannot fail on fault-free memories: one background kind, a write first, and every
+# read expecting the last data written
+
+def program_safe(store):
+    kind = None
+    written = None
+    for address in range(16):
+        word = store[address]
+        if word >> 15 & 1:
+            return False
+        if kind is None:
+            kind = word >> 12 & 3
+        elif word >> 12 & 3 != kind:
+            return False
+        for op in range((word & 3) + 1):
+            read, inverted = word >> (2 + 2 * op) & 1, word >> (3 + 2 * op) & 1
+            if read:
+                if written is None or inverted != written:
+                    return False
+            else:
+                written = inverted
+        if word >> 14 & 1:
+            break
+    return True
+
+
+def program_operations(store):
+    total = 0
+    for address in range(16):
+        total += (store[address] & 3) + 1
+        if store[address] >> 14 & 1:
+            break
+    return total
+
+
+def random_program(rng, elements, long_run=False):
+    kind = rng.randrange(4)
+    written = None
+    words = []
+    for index in range(elements):
+        ops = rng.randint(3, 4) if long_run else rng.randint(1, 4)
+        word = (ops - 1) | rng.randint(0, 1) << 10 | rng.randint(0, 1) << 11 | kind << 12
+        for op in range(ops):
+            if written is None or rng.random() < 0.4:
+                written = rng.randint(0, 1)
+                word |= written << (3 + 2 * op)
+            else:
+                word |= 1 << (2 + 2 * op) | written << (3 + 2 * op)
+        if index == elements - 1 and (elements < 16 or rng.random() < 0.5):
+            word |= 1 << 14
+        words.append(word)
+    return words
+
+
+# clk side state: a dict, copied on every change, so that worlds share nothing
+
+STATE_KEYS = ("reset_view", "upd", "delivered", "seen_reset", "repair_done", "mb_busy", "mb_done", "mb_refused",
+              "ins_addr", "bg_index", "store", "background", "status", "status_alt", "mem_sel", "pulse", "sense",
+              "fuse_busy", "full", "prog_err", "fuse_refused", "cap_fields", "cap_pending", "host_pending",
+              "counters", "configured", "resync")
+
+
+def reset_state():
+    return {
+        "reset_view": True, "upd": 0, "delivered": 0, "seen_reset": 1, "repair_done": 0, "mb_busy": 0, "mb_done": 0,
+        "mb_refused": 0, "ins_addr": 0, "bg_index": 0, "store": (0,) * 16, "background": (0,) * 5,
+        "status": (0,) * NUM_MEMS, "status_alt": None, "mem_sel": 0, "pulse": PULSE_RESET, "sense": SENSE_RESET,
+        "fuse_busy": 1, "full": 0, "prog_err": 0, "fuse_refused": 0, "cap_fields": CAP_RESET, "cap_pending": None,
+        "host_pending": None, "counters": (0,) * 6, "configured": False, "resync": False,
+    }
+
+
+def state_key(state):
+    return tuple(state[key] for key in STATE_KEYS)
+
+
+def write_fields(state, seg):
+    """The write fields of a segment as a read shows them."""
+    if seg == CAP:
+        if CAPTURE_READS_PENDING and state["cap_pending"] is not None:
+            return state["cap_pending"] & CAP_FIELD_MASK
+        return state["cap_fields"]
+    if seg == MBIST:
+        index = state["bg_index"]
+        background = state["background"][index] if index < 5 else 0
+        return state["ins_addr"] << 6 | state["store"][state["ins_addr"]] << 10 | index << 27 | background << 30
+    if seg == BIRA:
+        return state["mem_sel"]
+    if seg == FUSE:
+        return state["pulse"] << 2 | state["sense"] << 10
+    return 0
+
+
+def reset_view(seg):
+    if seg == TOP:
+        return 1 << 8 | 1 << 19
+    if seg == HOST:
+        return 1 << 57
+    if seg == CAP:
+        return CAP_RESET
+    if seg == FUSE:
+        return PULSE_RESET << 2 | SENSE_RESET << 10
+    return 0
+
+
+def view(state, seg, traffic):
+    """(value, unknown bits) that a Capture-DR of the segment reads in this state."""
+    if state["reset_view"]:
+        return reset_view(seg), 0
+    s = state
+    unknown = 0
+    pending = int(s["host_pending"] is not None or s["cap_pending"] is not None)
+    if seg == TOP:
+        value = (s["upd"] & 15) << 4 | s["seen_reset"] << 8 | s["repair_done"] << 9 | s["mb_busy"] << 10 \
+            | s["mb_done"] << 11 | s["full"] << 14 | s["prog_err"] << 15 | int(not s["configured"]) << 19 \
+            | int(s["resync"]) << 20 | (s["mb_refused"] | s["fuse_refused"]) << 21 | pending << 22
+        if traffic:
+            unknown |= 1 << 19 | 1 << 20
+        return value, unknown
+    if seg == HOST:
+        value = sum(count << (8 + 8 * cause) for cause, count in enumerate(s["counters"]))
+        value |= int(s["host_pending"] is not None) << 56 | int(not s["configured"]) << 57 | int(s["resync"]) << 58
+        if traffic:
+            unknown |= ((1 << 48) - 1) << 8 | 1 << 57 | 1 << 58
+        return value, unknown
+    if seg == CAP:
+        return write_fields(s, CAP) | int(s["cap_pending"] is not None) << 61, 0
+    if seg == MBIST:
+        value = write_fields(s, MBIST) | s["mb_busy"] << 62 | s["mb_done"] << 63 | s["mb_refused"] << 65
+        return value, 0
+    if seg == BIRA:
+        value = s["mem_sel"]
+        for m in range(NUM_MEMS):
+            value |= s["status"][m] << (4 + 2 * m)
+            if s["status_alt"] is not None:
+                unknown |= (s["status"][m] ^ s["status_alt"][m]) << (4 + 2 * m)
+        return value, unknown
+    value = write_fields(s, FUSE) | s["fuse_busy"] << 14 | s["full"] << 15 | s["prog_err"] << 16 \
+        | s["fuse_refused"] << 17 | s["repair_done"] << 18
+    if s["mb_busy"]:
+        # the step end's chain shift may or may not show as a busy fuse controller
+        unknown |= 1 << 14
+    return value, unknown
+
+
+class World:
+    """One clk side history consistent with everything seen: its state, the updates still on their way
+    in order, and the unit events still to come, each chain in its own order."""
+
+    __slots__ = ("state", "queue", "chains", "captured")
+
+    def __init__(self, state, queue=(), chains=None, captured=None):
+        self.state = state
+        self.queue = tuple(queue)
+        self.chains = dict(chains or {})
+        self.captured = captured
+
+    def key(self):
+        return state_key(self.state), self.queue, tuple(sorted(self.chains.items())), self.captured
+
+    def clone(self, **changes):
+        world = World(self.state, self.queue, self.chains, self.captured)
+        for name, value in changes.items():
+            setattr(world, name, value)
+        return world
+
+
+def deliver(world, seg, value, context):
+    """The world after one segment update reaches the clk side. context holds the stress's flags: a packet
+    cut on the pads (in_flight) and updates that must not wait behind traffic (forbid_deferred)."""
+    in_flight = context.in_flight
+    s = dict(world.state)
+    chains = dict(world.chains)
+    s["upd"] = (s["upd"] + 1) & 15
+    s["delivered"] += 1
+    if seg == TOP:
+        if value & 1:
+            s["seen_reset"] = 0
+    elif seg == HOST:
+        if value & 3:
+            s["host_pending"] = value & 3
+            if context.forbid_deferred:
+                raise PlanRejected("host update during traffic")
+            if not in_flight:
+                chains["host"] = ("host_apply",)
+    elif seg == CAP:
+        clear = value >> CAP_CLEAR & 1
+        fields = value & CAP_FIELD_MASK
+        if clear or fields != (write_fields(s, CAP) if CAPTURE_READS_PENDING else s["cap_fields"]):
+            s["cap_pending"] = value & ((1 << 53) - 1)
+            if context.forbid_deferred:
+                raise PlanRejected("capture update during traffic")
+            if not in_flight:
+                chains["cap"] = ("cap_apply",)
+    elif seg == MBIST:
+        start, ins_write, bg_write = value & 1, value >> MB_INS_WRITE & 1, value >> MB_BG_WRITE & 1
+        address, index = bits(value, 6, 4), bits(value, 27, 3)
+        if start or ins_write or bg_write or address != s["ins_addr"] or index != s["bg_index"]:
+            if s["mb_busy"] or (start and not s["repair_done"]):
+                s["mb_refused"] = 1
+            else:
+                s["mb_refused"] = 0
+                s["ins_addr"] = address
+                s["bg_index"] = index
+                if ins_write:
+                    store = list(s["store"])
+                    store[address] = bits(value, 10, 16)
+                    s["store"] = tuple(store)
+                if bg_write and index < 5:
+                    background = list(s["background"])
+                    background[index] = bits(value, 30, 16 if index == 4 else 32)
+                    s["background"] = tuple(background)
+                if start:
+                    if not program_safe(s["store"]):
+                        raise PlanRejected(f"START of an unsafe program {[hex(w) for w in s['store']]}")
+                    s["mb_busy"], s["mb_done"] = 1, 0
+                    s["status_alt"] = (1,) * NUM_MEMS
+                    chains["run"] = ("run_end",)
+    elif seg == BIRA:
+        s["mem_sel"] = value & 15
+    elif seg == FUSE:
+        program, reload = value & 1, value >> 1 & 1
+        pulse, sense = bits(value, 2, 8), bits(value, 10, 4)
+        if program or reload or pulse != s["pulse"] or sense != s["sense"]:
+            if s["fuse_busy"] or s["mb_busy"]:
+                s["fuse_refused"] = 1
+            else:
+                s["fuse_refused"] = 0
+                s["pulse"], s["sense"] = pulse, sense
+                if program:
+                    s["full"], s["prog_err"] = 0, 0
+                if reload:
+                    s["fuse_busy"], s["repair_done"] = 1, 0
+                    s["status_alt"] = (0,) * NUM_MEMS
+                    chains["fuse"] = ("reload_end",)
+                elif program:
+                    s["fuse_busy"] = 1
+                    chains["fuse"] = ("program_end",)
+    return World(s, world.queue[1:], chains, world.captured)
+
+
+def unit_event(world, name):
+    s = dict(world.state)
+    chains = dict(world.chains)
+    event = chains[name][0]
+    rest = chains[name][1:]
+    if rest:
+        chains[name] = rest
+    else:
+        del chains[name]
+    if event == "run_end":
+        s["mb_busy"], s["mb_done"] = 0, 1
+        s["status"], s["status_alt"] = (1,) * NUM_MEMS, None
+    elif event == "reload_end":
+        s["fuse_busy"], s["repair_done"] = 0, 1
+        s["status"], s["status_alt"] = (0,) * NUM_MEMS, None
+    elif event == "program_end":
+        s["fuse_busy"] = 0
+    elif event == "host_apply":
+        actions = s["host_pending"]
+        if actions & 1:
+            s["counters"] = (0,) * 6
+        if actions & 2:
+            s["configured"] = False
+        s["host_pending"] = None
+    elif event == "cap_apply":
+        s["cap_fields"] = s["cap_pending"] & CAP_FIELD_MASK
+        s["cap_pending"] = None
+    elif event == "snapshot":
+        s["reset_view"] = False
+    return World(s, world.queue, chains, world.captured)
+
+
+def clk_reset_world(queue, captured=None):
+    """The clk side just after rst_n falls; a scan in progress keeps what its Capture-DR took."""
+    return World(reset_state(), queue, {"snap": ("snapshot",), "fuse": ("reload_end",)}, captured)
+
+
+class TapModel:
+    """The TAP and the segment network from the specification, cycle by cycle, over the set of clk side
+    histories that agree with every bit read so far."""
+
+    def __init__(self):
+        self.observe = True
+        self.tap = TLR
+        self.ir = IR_IDCODE
+        self.open = 0
+        self.trst_low = False
+        self.rst_low = False
+        self.traffic = False
+        self.in_flight = False
+        self.forbid_deferred = False
+        self.allow_meet = False
+        self.worlds = [clk_reset_world(())]
+        self.gap = 0
+        self.gap_needed = 0
+        self.cycle = 0
+        self.updates_sent = 0
+        self.reset_counts = {"trst": 0, "rst": 0, "tms": 0}
+        self.failures = []
+        self.trace = []
+        self.seen = {}
+        self._scan = None
+
+    # world set
+
+    def _successors(self, world):
+        if self.rst_low:
+            return
+        if world.queue:
+            yield deliver(world, *world.queue[0], self)
+        for name in list(world.chains):
+            yield unit_event(world, name)
+
+    def _unique(self, worlds):
+        seen = {}
+        for world in worlds:
+            seen.setdefault(world.key(), world)
+        if len(seen) > 20000:
+            raise TestbenchError(f"{len(seen)} clk side histories kept")
+        return list(seen.values())
+
+    def reachable(self, worlds=None, keep=lambda world: True):
+        frontier = self._unique(worlds if worlds is not None else self.worlds)
+        seen = {world.key(): world for world in frontier}
+        while frontier:
+            following = []
+            for world in frontier:
+                for after in self._successors(world):
+                    key = after.key()
+                    if key not in seen:
+                        seen[key] = after
+                        following.append(after)
+            frontier = following
+            if len(seen) > 20000:
+                raise TestbenchError(f"{len(seen)} clk side histories reached")
+        return [world for world in seen.values() if keep(world)]
+
+    def settle(self):
+        """Everything queued and every unit event has happened (the caller waited long enough)."""
+        self.worlds = self.reachable(keep=lambda world: not world.queue and not world.chains)
+        self._check_alive("settle")
+
+    def drain(self):
+        """Every queued update has arrived (the caller waited long enough); unit events are left open."""
+        self.worlds = self.reachable(keep=lambda world: not world.queue)
+        self._check_alive("drain")
+
+    def _check_alive(self, where):
+        if not self.worlds:
+            raise TestbenchError(f"no clk side history left at {where}")
+
+    def common(self, name):
+        values = {world.state[name] for world in self.worlds}
+        if len(values) != 1:
+            raise TestbenchError(f"histories disagree on {name}: {values}")
+        return values.pop()
+
+    def set_host(self, counters, configured, resync):
+        for world in self.worlds:
+            state = dict(world.state)
+            state.update(counters=tuple(counters), configured=configured, resync=resync)
+            world.state = state
+        self.worlds = self._unique(self.worlds)
+
+    def release_in_flight(self):
+        self.in_flight = False
+        for world in self.worlds:
+            if world.state["host_pending"] is not None and "host" not in world.chains:
+                world.chains["host"] = ("host_apply",)
+            if world.state["cap_pending"] is not None and "cap" not in world.chains:
+                world.chains["cap"] = ("cap_apply",)
+        self.worlds = self._unique(self.worlds)
+
+    # resets
+
+    def _tap_reset(self):
+        self._prune()
+        self.tap = TLR
+        self.ir = IR_IDCODE
+        self.open = 0
+        self._scan = None
+
+    def trst_fall(self):
+        self._prune()
+        self.trst_low = True
+        self.reset_counts["trst"] += 1
+        self._tap_reset()
+        # the update in flight arrives whole or not at all, and those queued behind it are dropped
+        worlds = []
+        for world in self.reachable():
+            worlds.append(world.clone(queue=world.queue[:1]))
+            worlds.append(world.clone(queue=()))
+        self.worlds = self._unique(worlds)
+
+    def trst_rise(self):
+        self.trst_low = False
+
+    def rst_fall(self):
+        self.reset_counts["rst"] += 1
+        worlds = []
+        for world in self.reachable():
+            # updates delivered before the fall are wiped with the clk side, the one in flight is lost,
+            # and the rest cross after the reset
+            for start in range(len(world.queue) + 1):
+                worlds.append(clk_reset_world(world.queue[start:], world.captured))
+        self.rst_low = True
+        self.in_flight = False
+        self.worlds = self._unique(worlds)
+        self.gap = 0
+
+    def rst_rise(self):
+        self.rst_low = False
+
+    # one TCK cycle
+
+    def step(self, tms, tdi, tdo=None, tdo_en=None):
+        """One TCK cycle: the state held before the rising edge, what TDO showed, then the edge."""
+        state = self.tap
+        shifting = state in (SHDR, SHIR) and not self.trst_low
+        if self.observe:
+            if tdo_en != int(shifting):
+                self._fail(f"tdo_en {tdo_en} in {STATE_NAMES[state]}" + (" with trst_n low" if self.trst_low else ""))
+            if shifting:
+                self._observe_tdo(tdo, tdi)
+        if not self.rst_low and not self.trst_low:
+            self.gap += 1
+        self.cycle += 1
+        if self.trst_low:
+            return
+        if state == CAPIR:
+            self._scan = {"kind": "ir", "length": IR_BITS, "value": IR_CAPTURE, "tdi": [], "shifts": 0}
+        elif state == SHIR:
+            self._shift(tdi)
+        elif state == CAPDR:
+            self._capture_dr()
+        elif state == SHDR:
+            self._shift(tdi)
+        self.tap = NEXT[state][tms]
+        if state == SHDR and self.tap != SHDR:
+            self._prune()
+        if self.tap == TLR and state != TLR:
+            self.reset_counts["tms"] += 1
+            self._tms_reset()
+        if self.tap == UPDR:
+            self._update_dr()
+        elif self.tap == UPIR:
+            self._update_ir()
+
+    def _tms_reset(self):
+        self._tap_reset()
+        # Whether Test-Logic-Reset reached by TMS also drops queued updates is not specified; keep both
+        worlds = list(self.worlds)
+        for world in self.reachable():
+            worlds.append(world.clone(queue=world.queue[:1]))
+            worlds.append(world.clone(queue=()))
+        self.worlds = self._unique(worlds)
+
+    def _fail(self, text):
+        self.failures.append(f"TCK cycle {self.cycle}: {text}")
+
+    def _shift(self, tdi):
+        scan = self._scan
+        scan["tdi"].append(tdi)
+        scan["shifts"] += 1
+
+    def _expected_out(self, scan, index):
+        """(value, unknown) of the shift-out bit index for deterministic registers."""
+        if index >= scan["length"]:
+            return scan["tdi"][index - scan["length"]], 0
+        return scan["value"] >> index & 1, 0
+
+    def _observe_tdo(self, tdo, tdi):
+        scan = self._scan
+        if scan is None:
+            raise TestbenchError("a shift state with no capture before it")
+        index = scan["shifts"]
+        if index >= scan["length"] or scan["kind"] != "worlds":
+            bit, _ = self._expected_out(scan, index)
+            if tdo != bit:
+                self._fail(f"{scan['kind']} shift bit {index}: TDO {tdo}, expected {bit}")
+            return
+        scan["seen"] |= (tdo or 0) << index
+        scan["seen_mask"] |= 1 << index
+        if tdo is None:
+            self._fail(f"shift bit {index}: TDO unknown")
+
+    def chain_layout(self, open_mask):
+        layout = {}
+        offset = 0
+        for seg in range(NUM_SEGS):
+            layout[("sib", seg)] = offset
+            offset += 1
+            if open_mask >> seg & 1:
+                layout[("seg", seg)] = offset
+                offset += SEG_BITS[seg]
+        return layout, offset
+
+    def _captures(self, world):
+        s = world.state
+        if self.ir == IR_SNAPSHOT:
+            return view(s, TOP, self.traffic)
+        layout, _ = self.chain_layout(self.open)
+        value = unknown = 0
+        for seg in range(NUM_SEGS):
+            value |= (self.open >> seg & 1) << layout[("sib", seg)]
+            if ("seg", seg) in layout:
+                seg_value, seg_unknown = view(s, seg, self.traffic)
+                value |= seg_value << layout[("seg", seg)]
+                unknown |= seg_unknown << layout[("seg", seg)]
+        return value, unknown
+
+    def _capture_dr(self):
+        if self.ir in (IR_SEGNET, IR_SNAPSHOT):
+            worlds = []
+            for world in self.reachable():
+                worlds.append(world.clone(captured=self._captures(world)))
+            self.worlds = worlds
+            length = 32 if self.ir == IR_SNAPSHOT else self.chain_layout(self.open)[1]
+            self._scan = {"kind": "worlds", "length": length, "tdi": [], "shifts": 0, "seen": 0, "seen_mask": 0,
+                          "open": self.open, "ir": self.ir}
+        elif self.ir == IR_IDCODE:
+            self._scan = {"kind": "IDCODE", "length": 32, "value": IDCODE, "tdi": [], "shifts": 0}
+        else:
+            self._scan = {"kind": "BYPASS", "length": 1, "value": 0, "tdi": [], "shifts": 0}
+
+    def _prune(self):
+        scan = self._scan
+        if not self.observe or scan is None or scan["kind"] != "worlds" or not scan["seen_mask"]:
+            return
+        keep = []
+        for world in self.worlds:
+            value, unknown = world.captured
+            if (value ^ scan["seen"]) & scan["seen_mask"] & ~unknown == 0:
+                keep.append(world)
+        if not keep:
+            self._fail(self._explain(scan))
+            # go on from the closest history, so that one fault gives one report
+            keep = [min(self.worlds, key=lambda w: bin((w.captured[0] ^ scan["seen"]) & scan["seen_mask"]
+                                                        & ~w.captured[1]).count("1"))]
+        self.worlds = keep
+        self._note_seen(scan)
+        scan["seen_mask"] = 0
+
+    def _note_seen(self, scan):
+        """Count the conditions that a read pinned down in every history left, for the run's summary."""
+        opened = scan["open"] if scan["ir"] == IR_SEGNET else 1 << TOP
+        conditions = {
+            "reset view read": lambda s: s["reset_view"],
+            "PENDING read": lambda s: opened >> TOP & 1 and not s["reset_view"]
+            and (s["host_pending"] is not None or s["cap_pending"] is not None),
+            "capture shadow differs from fields in effect": lambda s: opened >> CAP & 1
+            and s["cap_pending"] is not None and s["cap_pending"] & CAP_FIELD_MASK != s["cap_fields"],
+            "MBIST REFUSED read": lambda s: opened >> MBIST & 1 and s["mb_refused"],
+            "fuse REFUSED read": lambda s: opened >> FUSE & 1 and s["fuse_refused"],
+            "MBIST BUSY read": lambda s: opened >> TOP & 1 and s["mb_busy"],
+            "repair-done low read": lambda s: opened >> TOP & 1 and not s["repair_done"] and not s["reset_view"],
+        }
+        for name, test in conditions.items():
+            if all(test(world.state) for world in self.worlds):
+                self.seen[name] = self.seen.get(name, 0) + 1
+        if len(self.worlds) > 1:
+            self.seen["reads left open between histories"] = self.seen.get("reads left open between histories", 0) + 1
+
+    def _explain(self, scan):
+        best = min(self.worlds, key=lambda w: bin((w.captured[0] ^ scan["seen"]) & scan["seen_mask"]
+                                                   & ~w.captured[1]).count("1"))
+        value, unknown = best.captured
+        wrong = (value ^ scan["seen"]) & scan["seen_mask"] & ~unknown
+        shifted = scan["seen_mask"].bit_length()
+        if scan["ir"] == IR_SNAPSHOT:
+            return (f"SNAPSHOT read {scan['seen']:#010x} in {shifted} shifts, model {value:#010x} "
+                    f"(unknown {unknown:#x}, {len(self.worlds)} histories), differing bits {wrong:#x}")
+        layout, _ = self.chain_layout(scan["open"])
+        parts = []
+        for seg in range(NUM_SEGS):
+            if ("seg", seg) in layout:
+                offset = layout[("seg", seg)]
+                diff = bits(wrong, offset, SEG_BITS[seg])
+                if diff:
+                    parts.append(f"{SEG_NAMES[seg]} read {bits(scan['seen'], offset, SEG_BITS[seg]):#x}, model "
+                                 f"{bits(value, offset, SEG_BITS[seg]):#x}, bits {diff:#x}")
+            if wrong >> layout[("sib", seg)] & 1:
+                parts.append(f"insertion bit {seg}")
+        return (f"SEGNET capture differs from every history ({len(self.worlds)}) in the first {shifted} of "
+                f"{scan['length']} bits: " + "; ".join(parts))
+
+    def _register(self, world):
+        """The (value, unknown) of the shifted register at Update-DR in a world."""
+        scan = self._scan
+        length, shifts = scan["length"], scan["shifts"]
+        if scan["kind"] == "worlds":
+            captured, unknown = world.captured
+        else:
+            captured, unknown = scan["value"], 0
+        value = 0
+        kept = max(0, length - shifts)
+        value = (captured >> shifts) & ((1 << kept) - 1)
+        unknown = (unknown >> shifts) & ((1 << kept) - 1)
+        for position in range(kept, length):
+            value |= scan["tdi"][position - length + shifts] << position
+        return value, unknown
+
+    def _update_ir(self):
+        scan = self._scan
+        value, _ = self._register(None) if scan else (IR_IDCODE, 0)
+        self.ir = value & ((1 << IR_BITS) - 1)
+        self._scan = None
+
+    def _update_dr(self):
+        scan = self._scan
+        self._prune()
+        if scan is None or self.ir != IR_SEGNET or scan["kind"] != "worlds":
+            self._scan = None
+            return
+        layout, _ = self.chain_layout(scan["open"])
+        sib_positions = sum(1 << layout[("sib", seg)] for seg in range(NUM_SEGS))
+        registers = [(world, self._register(world)) for world in self.worlds]
+        new_open = set()
+        for world, (value, unknown) in registers:
+            if unknown & sib_positions:
+                raise PlanRejected("an insertion bit takes an unknown bit")
+            new_open.add(sum((value >> layout[("sib", seg)] & 1) << seg for seg in range(NUM_SEGS)))
+        if len(new_open) != 1:
+            raise PlanRejected("insertion bits differ between histories")
+        segments = [seg for seg in range(NUM_SEGS) if scan["open"] >> seg & 1]
+        if segments:
+            meet = self.gap < self.gap_needed
+            if meet and not self.allow_meet:
+                raise GapTooShort(self.gap_needed - self.gap)
+            worlds = []
+            for world, (value, unknown) in registers:
+                sent = []
+                for seg in segments:
+                    offset = layout[("seg", seg)]
+                    if bits(unknown, offset, WRITE_BITS[seg]):
+                        raise PlanRejected(f"{SEG_NAMES[seg]} update takes an unknown bit")
+                    sent.append((seg, bits(value, offset, WRITE_BITS[seg])))
+                base = world.clone(captured=None)
+                if meet:
+                    for after in ([base] if self.rst_low else self.reachable([base])):
+                        for queue in meet_queues(after.queue, sent):
+                            worlds.append(after.clone(queue=queue))
+                    continue
+                # the gap let every earlier update arrive; unit events may or may not have come
+                for after in ([base] if self.rst_low else self.reachable([base], keep=lambda w: not w.queue)):
+                    worlds.append(after.clone(queue=after.queue + tuple(sent)))
+            self.worlds = self._unique(worlds)
+            if not self.observe:
+                self._check_plan()
+            else:
+                sent = registers[0][1][0]
+                self.trace.append(f"TCK cycle {self.cycle}: Update-DR after {scan['shifts']} of {scan['length']} "
+                                  f"shifts sends " + ", ".join(
+                                      f"{SEG_NAMES[seg]} {bits(sent, layout[('seg', seg)], WRITE_BITS[seg]):#x}"
+                                      for seg in segments))
+            self.gap = 0
+            self.gap_needed = TCK_UPDATE_BASE + TCK_PER_UPDATE * max(len(world.queue) for world in self.worlds)
+            self.updates_sent += len(segments)
+        self.open = new_open.pop()
+        self._scan = None
+
+    def _check_plan(self):
+        """Deliver everything queued in every order: an unsafe START or a host or capture update held
+        behind traffic raises PlanRejected."""
+        self.reachable()
+
+    def finish_scan_checks(self):
+        self._prune()
+
+
+def meet_queues(queue, sent):
+    """The queues an Update-DR can leave when updates of an earlier one are still on their way. The one in
+    flight, if any, arrives whole, and a queued update of a segment written again is replaced by the new
+    value. Whether a replaced update keeps its place or the segments then cross lowest index first is
+    not specified, so both orders are kept."""
+    queues = set()
+    written = dict(sent)
+    for flight in ((queue[:1], queue[1:]), ((), queue)) if queue else (((), ()),):
+        moving, waiting = flight
+        in_place = tuple((seg, written.get(seg, value)) for seg, value in waiting)
+        waiting_segs = {seg for seg, _ in waiting}
+        in_place += tuple((seg, value) for seg, value in sent if seg not in waiting_segs)
+        slots = dict(waiting)
+        slots.update(written)
+        queues.add(moving + in_place)
+        queues.add(moving + tuple(sorted(slots.items())))
+    return queues
+
+
+# TMS and TDI sequences
+
+def scan_cycles(rng, start, kind, tdi_bits, pauses=0, idle_before=0, idle_after=1):
+    """(tms, tdi) pairs of an IR or DR scan from start (Run-Test/Idle or Test-Logic-Reset) back to
+    Run-Test/Idle. tdi_bits are shifted in order, with up to pauses trips through Pause and Exit2; an empty
+    list passes Capture to Exit1 with no shift."""
+    cycles = []
+
+    def add(tms, tdi=None):
+        cycles.append((tms, rng.randint(0, 1) if tdi is None else tdi))
+
+    if start == TLR:
+        add(0)
+    for _ in range(idle_before):
+        add(0)
+    add(1)
+    if kind == "ir":
+        add(1)
+    add(0)
+    count = len(tdi_bits)
+    breaks = sorted(rng.sample(range(1, count), min(pauses, count - 1))) if count > 1 else []
+    if count == 0:
+        add(1)
+        if pauses:
+            add(0)
+            for _ in range(rng.randint(0, 3)):
+                add(0)
+            add(1)
+    else:
+        add(0)
+        for index, bit in enumerate(tdi_bits):
+            last = index == count - 1
+            leave = last or (index + 1) in breaks
+            add(1 if leave else 0, bit)
+            if leave and not last:
+                if rng.random() < 0.8:
+                    add(0)
+                    for _ in range(rng.randint(0, 3)):
+                        add(0)
+                    add(1)
+                    add(0)
+                else:
+                    # Exit1 straight to Pause is the only way on without an update, so take it
+                    add(0)
+                    add(1)
+                    add(0)
+        if rng.random() < 0.2:
+            add(0)
+            for _ in range(rng.randint(0, 2)):
+                add(0)
+            add(1)
+    add(1)
+    add(0)
+    for _ in range(idle_after - 1):
+        add(0)
+    return cycles
+
+
+def idle_cycles(count, start=RTI):
+    return ([(0, 0)] if start == TLR else []) + [(0, 0)] * count
+
+
+# the stress
+
+class TapStress:
+    """One seeded random run of TAP and segment network traffic on fr_tb, every TDO bit checked."""
+
+    def __init__(self, dut, seed, operations):
+        self.dut = dut
+        self.seed = seed
+        self.operations = operations
+        self.rng = random.Random(seed * 104729 + 71)
+        self.bench = ScanBench(dut, seed=seed)
+        self.jtag = None
+        self.model = TapModel()
+        self.log = dut._log
+        self.stats = {}
+        self.problems = []
+        self.history = []
+
+    def count(self, name):
+        self.stats[name] = self.stats.get(name, 0) + 1
+        self.history.append(f"TCK cycle {self.model.cycle}: {name}, {len(self.model.worlds)} histories")
+
+    # driving
+
+    async def start(self):
+        # both resets are low from time zero, so the model starts in reset on both sides
+        self.model.trst_low = True
+        self.model.rst_low = True
+        await self.bench.start()
+        await RisingEdge(self.dut.clk)
+        self.clk_ref = get_sim_time("ps")
+        self.model.rst_rise()
+        self.jtag = FrJtag(self.dut, period_ns=TCK_NS)
+        # The driver's receive state machine follows TMS alone and would misread TDO after trst_n, so it
+        # is kept still; every bit is checked against the model here instead.
+        self.jtag.driver.rx_fsm.update_state = lambda: None
+        self.jtag.driver.dr_val = None
+        self.dut.trst_n.value = 1
+        self.model.trst_rise()
+        self.start_state = TLR
+        await self.run_cycles(idle_cycles(4, TLR))
+        self.start_state = self.model.tap
+        await self.wait_settled()
+
+    async def run_cycles(self, cycles, events=()):
+        """Drive (tms, tdi) per TCK cycle with TCK running and feed the model. events are (cycle, offset ns
+        after that cycle's falling edge, name, callback); the model learns of each at its place."""
+        dut = self.dut
+        driver = self.jtag.driver
+        driver.dr_val = None
+        if self.model.tap not in (RTI, TLR):
+            raise TestbenchError(f"an operation starts in {STATE_NAMES[self.model.tap]}")
+        # TCK restarts with one rising edge before the first falling edge; TMS keeps the TAP where it is
+        dut.tms.value = int(self.model.tap == TLR)
+        driver.clock_gated = True
+        await FallingEdge(dut.tck)
+        by_cycle = {}
+        for event in events:
+            by_cycle.setdefault(event[0], []).append(event)
+        seen = []
+        for index, (tms, tdi) in enumerate(cycles):
+            fired = []
+            elapsed = 0
+            for _, offset, name, callback in sorted(by_cycle.get(index, []), key=lambda e: e[1]):
+                wait = round(offset * 1000) - elapsed
+                if name.startswith("rst"):
+                    # a reset edge in the same step as a clk edge races the pad model's checks
+                    phase = (get_sim_time("ps") + wait - self.clk_ref) % (CLK_PS // 2)
+                    if phase < 100 or phase > CLK_PS // 2 - 100:
+                        wait += 200
+                if wait > 0:
+                    await Timer(wait, unit="ps")
+                    elapsed += wait
+                callback()
+                fired.append((offset, name))
+            dut.tms.value = tms
+            dut.tdi.value = tdi
+            await ReadOnly()
+            seen.append((to_int(dut.tdo), to_int(dut.tdo_en), fired))
+            await RisingEdge(dut.tck)
+            await FallingEdge(dut.tck)
+        driver.clock_gated = False
+        try:
+            self.feed(cycles, seen)
+        except (PlanRejected, GapTooShort) as error:
+            raise TestbenchError(f"a checked plan broke the stress's rules when run: {error}") from None
+        if self.model.failures:
+            self.report()
+
+    def feed(self, cycles, seen):
+        model = self.model
+        for (tms, tdi), (tdo, tdo_en, fired) in zip(cycles, seen):
+            # events fire in the first half of the cycle, before the rising edge the cycle ends with
+            for _, name in fired:
+                getattr(model, name)()
+            model.step(tms, tdi, tdo, tdo_en)
+        model.finish_scan_checks()
+
+    def report(self):
+        self.log.info("the last operations, oldest first:\n  " + "\n  ".join(self.history[-16:]))
+        self.log.info("the last updates, oldest first:\n  " + "\n  ".join(self.model.trace[-8:]))
+        text = "\n  ".join(self.model.failures[:12])
+        raise AssertionError(f"seed {self.seed}: TAP stress differs from the model:\n  {text}")
+
+    def plan(self, cycles, events=()):
+        """Check on a copy of the model that the sequence keeps the stress's rules; returns the cycles with
+        enough Run-Test/Idle in front, or None when the sequence must be drawn again."""
+        for _ in range(4):
+            trial = copy.deepcopy(self.model)
+            trial.observe = False
+            try:
+                by_cycle = {}
+                for event in events:
+                    by_cycle.setdefault(event[0], []).append(event)
+                for index, (tms, tdi) in enumerate(cycles):
+                    for _, _, name, _ in sorted(by_cycle.get(index, []), key=lambda e: e[1]):
+                        getattr(trial, name)()
+                    trial.step(tms, tdi)
+                return cycles
+            except GapTooShort as gap:
+                if self.start_state == TLR:
+                    cycles = [cycles[0]] + [(0, 0)] * (gap.needed + 2) + cycles[1:]
+                else:
+                    cycles = [(0, 0)] * (gap.needed + 2) + cycles
+                events = [(c + gap.needed + 2, o, n, f) for c, o, n, f in events]
+            except PlanRejected:
+                self.count("plan drawn again")
+                return None
+        return None
+
+    async def perform(self, cycles, events=()):
+        planned = self.plan(cycles, events)
+        if planned is None:
+            return False
+        shift = len(planned) - len(cycles)
+        events = [(c + shift, o, n, f) for c, o, n, f in events]
+        await self.run_cycles(planned, events)
+        self.start_state = self.model.tap
+        return True
+
+    async def idle(self, count):
+        await self.run_cycles(idle_cycles(count, self.start_state))
+        self.start_state = self.model.tap
+
+    async def wait_settled(self):
+        """Run-Test/Idle until every update and unit event has surely happened, then settle the model."""
+        queued = max(len(world.queue) for world in self.model.worlds)
+        if queued:
+            await self.idle(TCK_UPDATE_BASE + TCK_PER_UPDATE * queued)
+            self.model.drain()
+        longest = TCK_UPDATE_BASE
+        for world in self.model.worlds:
+            for chain in world.chains.values():
+                longest = max(longest, self.event_bound(world.state, chain[0]))
+        await self.idle(longest + 16)
+        self.model.settle()
+
+    def event_bound(self, state, event):
+        """Generous TCK cycles for a unit event, from the operations it takes."""
+        if event == "run_end":
+            cycles = program_operations(state["store"]) * MEM_ROWS * MEM_COLS + 1000
+        elif event in ("reload_end", "program_end"):
+            # a reload after rst_n with the reset SENSE of 2 took 4,967 cycles in this build
+            cycles = 128 * (max(2, state["sense"]) + 45) + 2000
+        else:
+            cycles = 1000
+        return int(cycles * CLK_NS / TCK_NS * 1.5) + TCK_UPDATE_BASE
+
+    # segment scans
+
+    def any_world(self):
+        return self.rng.choice(self.model.worlds)
+
+    def random_write(self, seg, state):
+        """A write value for one segment: its fields as they read, some changed, some actions."""
+        rng = self.rng
+        value = write_fields(state, seg)
+        if rng.random() < 0.35:
+            return value
+        if seg == TOP:
+            value = int(rng.random() < 0.5)
+        elif seg == HOST:
+            value = rng.choice([0, 1, 1, 2, 3])
+        elif seg == CAP:
+            for name, (lsb, width, _) in CAP_FIELDS.items():
+                if rng.random() < 0.4:
+                    value = put(value, lsb, width, rng.getrandbits(width))
+            value |= int(rng.random() < 0.2) << CAP_CLEAR
+        elif seg == MBIST:
+            if rng.random() < 0.5:
+                value = put(value, 6, 4, rng.randrange(16))
+            if rng.random() < 0.3:
+                value = put(value, 10, 16, rng.getrandbits(15))
+                value |= 1 << MB_INS_WRITE
+            if rng.random() < 0.4:
+                value = put(value, 27, 3, rng.randrange(8))
+            if rng.random() < 0.3:
+                value = put(value, 30, 32, rng.getrandbits(32))
+                value |= 1 << MB_BG_WRITE
+            if rng.random() < 0.05:
+                value = put(value, 1, 4, rng.getrandbits(4))
+        elif seg == BIRA:
+            value = rng.randrange(16)
+        elif seg == FUSE:
+            if rng.random() < 0.5:
+                value = put(value, 2, 8, rng.getrandbits(8))
+            if rng.random() < 0.5:
+                value = put(value, 10, 4, rng.getrandbits(4))
+            value |= int(rng.random() < 0.15) | int(rng.random() < 0.15) << 1
+        return value
+
+    def segnet_vector(self, writes, next_open):
+        layout, length = self.model.chain_layout(self.model.open)
+        vector = 0
+        for seg in range(NUM_SEGS):
+            vector |= (next_open >> seg & 1) << layout[("sib", seg)]
+            if ("seg", seg) in layout:
+                # the read-only bits shifted in are random; the segment ignores them
+                filler = self.rng.getrandbits(SEG_BITS[seg]) & ~((1 << WRITE_BITS[seg]) - 1)
+                vector |= (writes[seg] | filler) << layout[("seg", seg)]
+        return vector, length
+
+    def shift_bits(self, vector, length):
+        """TDI bits for a scan that should leave vector in a register of length bits; sometimes more or
+        fewer shifts, which the model follows bit by bit."""
+        rng = self.rng
+        draw = rng.random()
+        if draw < 0.7 or length == 0:
+            count = length
+        elif draw < 0.85:
+            count = length + rng.randint(1, 12)
+        else:
+            count = rng.randint(0, max(0, length - 1))
+        if count >= length:
+            extra = [rng.randint(0, 1) for _ in range(count - length)]
+            return extra + [vector >> p & 1 for p in range(length)]
+        return [vector >> p & 1 for p in range(length - count, length)]
+
+    def random_open(self):
+        rng = self.rng
+        draw = rng.random()
+        if draw < 0.1:
+            return 0
+        if draw < 0.2:
+            return (1 << NUM_SEGS) - 1
+        mask = 0
+        for seg in rng.sample(range(NUM_SEGS), rng.randint(1, 3)):
+            mask |= 1 << seg
+        return mask
+
+    def ir_cycles(self, ir):
+        rng = self.rng
+        tdi = [ir >> b & 1 for b in range(IR_BITS)]
+        if rng.random() < 0.15:
+            tdi = [rng.randint(0, 1) for _ in range(rng.randint(1, 3))] + tdi
+        return scan_cycles(rng, self.start_state, "ir", tdi, pauses=int(rng.random() < 0.2),
+                           idle_before=rng.randint(0, 2))
+
+    async def segnet_scan(self, writes=None, next_open=None, select_ir=None, exact=False):
+        """IR scan when needed, then one SEGNET DR scan with random walks through Pause-DR."""
+        rng = self.rng
+        model = self.model
+        state = self.any_world().state
+        if next_open is None:
+            next_open = self.random_open() if rng.random() < 0.4 else model.open
+        values = {}
+        for seg in range(NUM_SEGS):
+            if model.open >> seg & 1:
+                values[seg] = (writes or {}).get(seg, self.random_write(seg, state) if writes is None
+                                                 else write_fields(state, seg))
+        cycles = []
+        start_state = self.start_state
+        needed = model.ir != IR_SEGNET
+        if needed or select_ir or (select_ir is None and rng.random() < 0.2):
+            cycles = self.ir_cycles(IR_SEGNET)
+            start_state = RTI
+        vector, length = self.segnet_vector(values, next_open)
+        tdi = [vector >> p & 1 for p in range(length)] if exact else self.shift_bits(vector, length)
+        cycles += scan_cycles(rng, start_state, "dr", tdi, pauses=rng.choice([0, 0, 0, 1, 2]),
+                              idle_before=rng.randint(0, 3), idle_after=rng.randint(1, 4))
+        if model.ir != IR_SEGNET and not cycles[:1]:
+            raise TestbenchError("SEGNET scan without its instruction")
+        done = await self.perform(cycles)
+        if done:
+            self.count("SEGNET scan")
+        return done
+
+    # operations
+
+    async def op_instruction(self):
+        """An IR scan of any code, then a DR scan under it of a random length."""
+        rng = self.rng
+        ir = rng.choice([IR_IDCODE, IR_SNAPSHOT, 0b1111, rng.randrange(16), rng.randrange(16)])
+        if ir == IR_SEGNET:
+            ir = 0b1111
+        cycles = self.ir_cycles(ir)
+        length = {IR_IDCODE: 32, IR_SNAPSHOT: 32}.get(ir, 1)
+        count = rng.choice([length, length, length + rng.randint(1, 20), rng.randint(0, length)])
+        tdi = [rng.randint(0, 1) for _ in range(count)]
+        cycles += scan_cycles(rng, RTI, "dr", tdi, pauses=rng.choice([0, 1, 2]), idle_after=rng.randint(1, 3))
+        if await self.perform(cycles):
+            self.count(f"IR {ir:04b} scan")
+
+    async def op_snapshot(self):
+        """SNAPSHOT straight away, the IR scan with no idle cycles in front."""
+        cycles = scan_cycles(self.rng, self.start_state, "ir", [IR_SNAPSHOT >> b & 1 for b in range(IR_BITS)])
+        cycles += scan_cycles(self.rng, RTI, "dr", [self.rng.randint(0, 1) for _ in range(32)], idle_after=1)
+        if await self.perform(cycles):
+            self.count("SNAPSHOT")
+
+    async def op_tms_reset(self):
+        """A scan cut anywhere by five or more TMS ones, then a read of the register IDCODE selects."""
+        rng = self.rng
+        ir = rng.choice([IR_SEGNET, IR_SNAPSHOT, 0b1111])
+        cycles = self.ir_cycles(ir)
+        length = self.model.chain_layout(self.model.open)[1] if ir == IR_SEGNET else 32
+        cycles += scan_cycles(rng, RTI, "dr", [rng.randint(0, 1) for _ in range(rng.randint(0, length + 4))],
+                              pauses=rng.choice([0, 1]))
+        cut = rng.randint(1, len(cycles))
+        cycles = cycles[:cut] + [(1, rng.randint(0, 1))] * rng.randint(5, 8)
+        cycles += scan_cycles(rng, TLR, "dr", [rng.randint(0, 1) for _ in range(32)], idle_after=2)
+        if await self.perform(cycles):
+            self.count("TMS reset")
+
+    async def op_trst(self):
+        """trst_n falls anywhere in a scan, in the low half of a TCK cycle, and rises on a falling edge; the
+        first rising edge after it starts a DR scan of IDCODE."""
+        rng = self.rng
+        body = self.ir_cycles(IR_SEGNET) if rng.random() < 0.5 else []
+        body += scan_cycles(rng, RTI if body else self.start_state, "dr",
+                            [rng.randint(0, 1) for _ in range(rng.randint(0, 60))])
+        cut = rng.randint(0, len(body) - 1)
+        low = rng.randint(1, 6)
+        cycles = body[:cut + 1] + [(1, rng.randint(0, 1))] * low
+        release = len(cycles)
+        cycles += scan_cycles(rng, TLR, "dr", [rng.randint(0, 1) for _ in range(32)], idle_after=2)
+        dut = self.dut
+        offset = rng.choice([0.5, 5.0, rng.uniform(0.5, 9.5)])
+
+        def fall():
+            dut.trst_n.value = 0
+
+        def rise():
+            dut.trst_n.value = 1
+
+        events = [(cut, offset, "trst_fall", fall), (release, 0.0, "trst_rise", rise)]
+        if await self.perform(cycles, events):
+            self.count("trst_n")
+
+    def rst_events(self, cycles):
+        """rst_n falls at a random point and rises a random time later, sometimes just before a Capture-DR
+        or Update-DR edge; the pads restart with the clk side, and a STATUS is offered from the first
+        cycle after the release now and then."""
+        rng = self.rng
+        bench = self.bench
+        state = self.model.tap
+        edges = []
+        for index, (tms, _) in enumerate(cycles):
+            # the rising edge that ends this cycle captures a DR or enters Update-DR
+            if index and (state == CAPDR or state in (EX1DR, EX2DR) and tms):
+                edges.append(index)
+            state = NEXT[state][tms]
+        if edges and rng.random() < 0.5:
+            rise_cycle = rng.choice(edges)
+            fall_cycle = rng.randint(max(0, rise_cycle - 8), rise_cycle - 1)
+            self.count("rst_n released just before a Capture-DR or Update-DR edge")
+            return self.rst_callbacks(fall_cycle, rng.uniform(0.5, 9.5), rise_cycle, rng.uniform(0.5, 9.5))
+        fall_cycle = rng.randint(0, max(0, len(cycles) - 2))
+        fall_offset = rng.uniform(0.5, 9.5)
+        low_ns = rng.choice([rng.uniform(2.0, 12.0), rng.uniform(12.0, 120.0), rng.uniform(2.0, 40.0)])
+        rise_at = fall_cycle * TCK_NS + fall_offset + low_ns
+        rise_cycle = int(rise_at // TCK_NS)
+        rise_offset = rise_at - rise_cycle * TCK_NS
+        if rise_offset > 9.5:
+            rise_cycle += 1
+            rise_offset = rng.uniform(0.5, 9.5)
+        rise_cycle = min(rise_cycle, len(cycles) - 1)
+        if rise_cycle <= fall_cycle:
+            rise_cycle = fall_cycle + 1
+            if rise_cycle >= len(cycles):
+                return None
+        return self.rst_callbacks(fall_cycle, fall_offset, rise_cycle, rise_offset)
+
+    def rst_callbacks(self, fall_cycle, fall_offset, rise_cycle, rise_offset):
+        rng = self.rng
+        bench = self.bench
+        status_after = rng.random() < 0.5
+
+        def fall():
+            bench.assert_reset()
+
+        def rise():
+            bench.reset_released()
+            if status_after:
+                bench.submit(packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)]))
+        return [(fall_cycle, fall_offset, "rst_fall", fall), (rise_cycle, rise_offset, "rst_rise", rise)]
+
+    async def op_clk_reset(self):
+        """rst_n alone around a SEGNET scan; the head state is compared again once the pads are quiet."""
+        rng = self.rng
+        cycles = self.ir_cycles(IR_SEGNET) if self.model.ir != IR_SEGNET and rng.random() < 0.7 else []
+        state = self.any_world().state
+        values = {seg: self.random_write(seg, state) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        values = {seg: (v & ~1 if seg == MBIST else v) for seg, v in values.items()}
+        next_open = self.random_open() if rng.random() < 0.3 else self.model.open
+        if self.model.ir == IR_SEGNET or cycles:
+            vector, length = self.segnet_vector(values, next_open)
+            cycles += scan_cycles(rng, RTI if cycles else self.start_state, "dr", self.shift_bits(vector, length),
+                                  pauses=rng.choice([0, 1]), idle_after=rng.randint(2, 10))
+        else:
+            cycles += idle_cycles(20, self.start_state)
+        events = self.rst_events(cycles)
+        if events is None:
+            return
+        # The pads' model knows the head only from this reset on, so the register model takes the head
+        # state from it only when the reset came.
+        self.model.traffic = True
+        if await self.perform(cycles, events):
+            self.count("rst_n")
+            await self.quiet_pads()
+        else:
+            self.model.traffic = False
+
+    async def quiet_pads(self):
+        bench = self.bench
+        await bench.quiet(cycles=24, timeout=20000)
+        bench.check_cores()
+        bench.check_timing()
+        await self.wait_settled()
+        model = bench.model
+        self.model.traffic = False
+        self.model.set_host(model.counters, model.configured, model.resync)
+
+    async def sync_scan_model(self):
+        """Give the scan model the head state of the clk side, reading the host segment first when the
+        histories disagree on it."""
+        names = ("counters", "configured", "resync", "host_pending")
+        if any(len({w.state[n] for w in self.model.worlds}) > 1 for n in names):
+            await self.segnet_scan(writes={}, next_open=self.model.open | 1 << HOST | 1 << TOP)
+            if not self.model.open >> HOST & 1:
+                raise TestbenchError("host segment not open")
+            await self.segnet_scan(writes={}, next_open=self.model.open)
+        model = self.bench.model
+        model.counters = list(self.model.common("counters"))
+        model.configured = self.model.common("configured")
+        model.resync = self.model.common("resync")
+
+    def random_packets(self):
+        rng = self.rng
+        bench = self.bench
+        model = bench.model
+        words = []
+        for _ in range(rng.randint(1, 5)):
+            draw = rng.random()
+            if draw < 0.2 or not model.configured and draw < 0.45:
+                configs = random_configs(rng, bench.num_nodes, shifts=rng.randint(1, 20), warmup=rng.randint(0, 3),
+                                         enable=0.8)
+                words += model_feed(bench, model.config_packet(configs))
+                if model.configured:
+                    words += model_feed(bench, model.mask_packet(x_free_masks(model)))
+            elif draw < 0.55 and model.configured:
+                words += model_feed(bench, model.random_pattern(rng, rng.choice([0, 0, FLAG_DISCARD])))
+            elif draw < 0.75:
+                words += model_feed(bench, packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)]))
+            elif draw < 0.85:
+                words += model_feed(bench, packet(CLEAR))
+            elif draw < 0.93:
+                bad = packet(STATUS, 0, [0] * bench.num_nodes)
+                bad[-1] ^= 1 << rng.randrange(16)
+                words += model_feed(bench, bad)
+            else:
+                upper = rng.getrandbits(24)
+                words += model_feed(bench, [upper << 8 | (crc8(upper) ^ rng.randint(1, 255))])
+        return words
+
+    async def op_traffic(self):
+        """Packets on the pads while the TAP runs scans that update no host or capture field, and now and
+        then rst_n in the middle."""
+        rng = self.rng
+        await self.wait_settled()
+        await self.sync_scan_model()
+        self.model.traffic = True
+        self.model.forbid_deferred = True
+        words = self.random_packets()
+        self.bench.submit(words, model=False)
+        self.count("traffic burst")
+        for _ in range(rng.randint(1, 3)):
+            if rng.random() < 0.3:
+                cycles = self.ir_cycles(IR_SEGNET) if self.model.ir != IR_SEGNET else []
+                state = self.any_world().state
+                values = {seg: self.random_write(seg, state) & (~1 if seg == MBIST else ~0)
+                          for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+                vector, length = self.segnet_vector(values, self.model.open)
+                cycles += scan_cycles(rng, RTI if cycles else self.start_state, "dr", self.shift_bits(vector, length),
+                                      idle_after=rng.randint(2, 12))
+                events = self.rst_events(cycles)
+                if events and await self.perform(cycles, events):
+                    self.count("rst_n in traffic")
+                    break
+            elif rng.random() < 0.5:
+                await self.segnet_scan(writes={})
+            else:
+                await self.op_instruction()
+        self.model.forbid_deferred = False
+        await self.quiet_pads()
+
+    async def op_deferred(self):
+        """A packet cut on the pads holds host and capture updates: PENDING reads 1 until the rest of the
+        packet is taken, and then the updates are applied."""
+        rng = self.rng
+        bench = self.bench
+        await self.wait_settled()
+        await self.sync_scan_model()
+        model = bench.model
+        kind = rng.choice(["status", "clear", "config"])
+        if kind == "status":
+            words = packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)])
+        elif kind == "clear":
+            words = packet(CLEAR)
+        else:
+            words = model.config_packet(random_configs(rng, bench.num_nodes, shifts=rng.randint(1, 20), enable=0.8))
+        keep = rng.randint(1, len(words) - 1)
+        bench.submit(words[:keep], model=False)
+        await bench.wait_sent(timeout=20000)
+        scratch = copy.deepcopy(model)
+        scratch.feed(words[:keep])
+        self.model.set_host(scratch.counters, scratch.configured, scratch.resync)
+        self.model.in_flight = True
+        self.count(f"deferred behind a cut {kind}")
+        watched = 1 << TOP | 1 << HOST | 1 << CAP
+        if self.model.open & watched != watched:
+            if not await self.segnet_scan(writes={}, next_open=self.model.open | watched):
+                return
+        for _ in range(rng.randint(1, 3)):
+            draw = rng.random()
+            state = self.any_world().state
+            if draw < 0.6:
+                writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+                if rng.random() < 0.6:
+                    writes[HOST] = rng.choice([1, 2, 3])
+                if rng.random() < 0.2:
+                    # back to the values in effect: under the shadow rule this replaces the pending change
+                    writes[CAP] = state["cap_fields"]
+                else:
+                    writes[CAP] = self.random_write(CAP, state) ^ 1 << rng.randrange(52)
+                for seg in (MBIST, BIRA, FUSE):
+                    if seg in writes and rng.random() < 0.3:
+                        writes[seg] = self.random_write(seg, state)
+                if await self.segnet_scan(writes=writes, next_open=self.model.open | watched, exact=True):
+                    self.count("host or capture update behind a packet")
+            elif draw < 0.75:
+                await self.op_trst()
+            else:
+                await self.op_instruction()
+            # read back once the updates have crossed; PENDING and the fields are checked
+            await self.idle(TCK_UPDATE_BASE + TCK_PER_UPDATE * NUM_SEGS)
+            await self.segnet_scan(writes={}, next_open=self.model.open | watched)
+        await self.wait_settled()
+        # the rest of the packet, then the updates held behind it
+        bench.submit(words[keep:], model=False)
+        bench.expected += model.feed(words)
+        self.model.set_host(model.counters, model.configured, model.resync)
+        self.model.release_in_flight()
+        await bench.quiet(cycles=24, timeout=20000)
+        bench.check_timing()
+        await self.wait_settled()
+        await self.sync_scan_model()
+
+    async def op_mbist_run(self):
+        """A safe March program written instruction by instruction, START, then scans while the run lasts:
+        MBIST and fuse updates are refused."""
+        rng = self.rng
+        await self.wait_settled()
+        if not self.model.common("repair_done"):
+            return
+        long_run = rng.random() < 0.7
+        words = random_program(rng, rng.randint(14, 16) if long_run else rng.randint(1, 9), long_run)
+        if not self.model.open >> MBIST & 1:
+            if not await self.segnet_scan(writes={}, next_open=self.model.open | 1 << MBIST):
+                return
+        for address, word in enumerate(words):
+            state = self.any_world().state
+            value = write_fields(state, MBIST)
+            value = put(put(value, 6, 4, address), 10, 16, word) | 1 << MB_INS_WRITE
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[MBIST] = value
+            if not await self.segnet_scan(writes=writes, next_open=self.model.open | 1 << MBIST, exact=True):
+                return
+        await self.wait_settled()
+        if not program_safe(self.model.common("store")):
+            return
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        writes[MBIST] = write_fields(state, MBIST) | 1 << MB_START
+        # a short chain behind START, so that the next update comes while the run lasts
+        if not await self.segnet_scan(writes=writes, next_open=rng.choice([1 << MBIST, 1 << FUSE]), exact=True):
+            return
+        self.count("MBIST run")
+        if rng.random() < 0.5:
+            await self.op_snapshot()
+        for _ in range(rng.randint(1, 4)):
+            draw = rng.random()
+            if draw < 0.6:
+                await self.segnet_scan(next_open=self.model.open | rng.choice([1 << MBIST, 1 << FUSE, 0]),
+                                       select_ir=False)
+            elif draw < 0.75:
+                await self.op_instruction()
+            elif draw < 0.85:
+                await self.op_trst()
+            else:
+                await self.op_clk_reset()
+                break
+
+    async def op_reload(self):
+        """RELOAD with a long sense width keeps the fuse controller busy: fuse updates and START are
+        refused until repair-done rises again."""
+        rng = self.rng
+        await self.wait_settled()
+        if self.model.common("mb_busy"):
+            return
+        if not self.model.open >> FUSE & 1:
+            if not await self.segnet_scan(writes={}, next_open=self.model.open | 1 << FUSE | 1 << MBIST):
+                return
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        writes[FUSE] = put(state["pulse"] << 2, 10, 4, rng.randint(10, 15)) | 2 | int(rng.random() < 0.3)
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            return
+        self.count("RELOAD")
+        if rng.random() < 0.5:
+            await self.op_snapshot()
+        if self.model.open >> MBIST & 1 and rng.random() < 0.5 and all(
+                program_safe(world.state["store"]) for world in self.model.worlds):
+            # START before repair-done is refused, and runs if the reload has ended first
+            state = self.any_world().state
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[MBIST] = write_fields(state, MBIST) | 1 << MB_START
+            if await self.segnet_scan(writes=writes, exact=True, select_ir=False):
+                self.count("START during a reload")
+        for _ in range(rng.randint(1, 4)):
+            if rng.random() < 0.7:
+                await self.segnet_scan(next_open=self.model.open | rng.choice([1 << MBIST, 1 << FUSE, 0]))
+            else:
+                await self.op_instruction()
+
+    async def op_queue_meet(self):
+        """A scan that writes several segments, then at once Select-DR, Capture-DR, Exit1-DR and Update-DR
+        with no shift, which writes back what it captured while the first updates are still queued."""
+        rng = self.rng
+        model = self.model
+        want = (1 << NUM_SEGS) - 1 if rng.random() < 0.5 else self.random_open() | 1 << TOP | 1 << MBIST | 1 << BIRA
+        if model.open != want:
+            if not await self.segnet_scan(writes={}, next_open=want, exact=True):
+                return
+        await self.wait_settled()
+        state = self.any_world().state
+        values = {seg: self.random_write(seg, state) for seg in range(NUM_SEGS) if model.open >> seg & 1}
+        cycles = self.ir_cycles(IR_SEGNET) if model.ir != IR_SEGNET else []
+        vector, length = self.segnet_vector(values, model.open)
+        first = scan_cycles(rng, RTI if cycles else self.start_state, "dr", [vector >> p & 1 for p in range(length)],
+                            idle_before=TCK_UPDATE_BASE + TCK_PER_UPDATE * NUM_SEGS, idle_after=1)
+        # from Update-DR straight on: Select-DR, Capture-DR, Exit1-DR, Update-DR, Run-Test/Idle
+        cycles += first[:-1] + [(1, 0), (0, 0), (1, 0), (1, 0), (0, 0)]
+        sent = 2 * bin(model.open).count("1")
+        before = {world.state["delivered"] for world in model.worlds}
+        model.allow_meet = True
+        try:
+            done = await self.perform(cycles)
+        finally:
+            model.allow_meet = False
+        if done:
+            self.count("Update-DR meets queued updates")
+            await self.wait_settled()
+            reads = bin(model.open).count("1")
+            if not await self.segnet_scan(writes={}, next_open=model.open | 1 << TOP, exact=True):
+                return
+            await self.segnet_scan(writes={}, next_open=model.open, exact=True)
+            # the first read's updates have crossed by the second read's Update-DR; the second's still wait
+            after = {world.state["delivered"] for world in model.worlds}
+            delivered = {a - b for a in after for b in before}
+            if len(delivered) == 1:
+                self.count(f"queued updates replaced: {sent + reads - delivered.pop()}")
+
+    async def op_check(self):
+        """Everything settled, then a scan of every segment reads exactly the model."""
+        await self.wait_settled()
+        await self.segnet_scan(writes={}, next_open=(1 << NUM_SEGS) - 1)
+        await self.segnet_scan(writes={}, next_open=self.random_open())
+        if len(self.model.worlds) != 1:
+            self.log.info(f"{len(self.model.worlds)} histories after a full read")
+        self.check_status_pins()
+        self.count("full read")
+
+    def check_status_pins(self):
+        dut = self.dut
+        for name, key in (("sts_repair_done", "repair_done"), ("sts_mbist_busy", "mb_busy")):
+            values = {world.state[key] for world in self.model.worlds}
+            seen = to_int(getattr(dut, name))
+            if seen not in values:
+                self.problems.append(f"{name} {seen}, model {values}")
+        if to_int(dut.sts_mbist_fail) != 0 or to_int(dut.sts_cap_fault) != 0 or to_int(dut.sts_scan_fail) != 0:
+            self.problems.append("a status pin reads 1 with no failing memory, capture fault or scan fail")
+
+    async def run(self):
+        await self.start()
+        rng = self.rng
+        operations = [
+            (self.op_instruction, 16), (self.segnet_scan, 30), (self.op_tms_reset, 5), (self.op_trst, 6),
+            (self.op_clk_reset, 6), (self.op_traffic, 6), (self.op_deferred, 6), (self.op_mbist_run, 8),
+            (self.op_reload, 4), (self.op_check, 6), (self.op_queue_meet, 5),
+        ]
+        weights = [w for _, w in operations]
+        for number in range(self.operations):
+            operation = rng.choices([o for o, _ in operations], weights)[0]
+            await operation()
+            if self.problems:
+                break
+        await self.op_check()
+        self.log.info(f"seed {self.seed}: {self.model.cycle} TCK cycles, {self.model.updates_sent} segment updates, "
+                      f"resets {self.model.reset_counts}; "
+                      f"{dict(sorted(self.stats.items()))}; reads {dict(sorted(self.model.seen.items()))}")
+        assert not self.problems, f"seed {self.seed}:\n  " + "\n  ".join(self.problems[:12])
+
+
+def model_feed(bench, words):
+    bench.expected += bench.model.feed(words)
+    return list(words)
