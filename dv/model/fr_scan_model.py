@@ -595,8 +595,10 @@ class ScanModel:
         self.cap_fault_since = False
         self.geometry = Geometry([DISABLED] * self.num_nodes)
         self.state = "header"
-        self.hunting = False
-        self.hunt_crc_counted = False
+        # The pads can be inside a packet when rst_n rises, so the head leaves reset hunting, with the
+        # hunt's header CRC drop taken as already counted.
+        self.hunting = True
+        self.hunt_crc_counted = True
         self.skip = 0
         self.current = None
         for node in self.nodes:
@@ -675,6 +677,7 @@ class ScanModel:
         if fields.length != expected:
             self._bad_length(opcode)
             return
+        # In resync a checked length is followed, whether a hunt found the header or not.
         if streamed and self.resync and not (opcode == PATTERN and flags & FLAG_DISCARD):
             self.count_drop(DROP_RESYNC)
             self._end_hunt()
@@ -755,8 +758,8 @@ class ScanModel:
             return payload, [0] * len(payload)
         if fields.opcode in (PATTERN, FLUSH):
             return self._slots(fields, payload, commit)
-        if not commit:
-            # any trailer without COMMIT drops the pending responses
+        if fields.opcode == MASK and not commit:
+            # a STATUS or CLEAR without COMMIT leaves the pending responses in place
             for node in self.nodes:
                 node.drop_pending()
         if fields.opcode == MASK:

@@ -1,4 +1,5 @@
 # Top tests of the cases worked in the design review of the later changes
+import copy
 import random
 
 import cocotb
@@ -7,10 +8,11 @@ from cocotb.triggers import Timer
 
 from fr_jtag import IR_SEGNET, SEG_CAP, SEG_HOST, SEG_TOP, FrJtag, field, set_field
 from fr_pads import CLK_PS, ScanBench, cocotb_tests, run_cocotb, run_known_failure
-from fr_scan_stimulus import random_configs, width_configs, x_free_masks
+from fr_scan_stimulus import compare, compare_configs, random_configs, width_configs, with_expected, x_free_masks
 from model.fr_scan_model import (
-    CONFIG, DROP_CAUSES, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_UNCONFIGURED, FLAG_DISCARD, MASK,
-    STATUS, ST_COMMIT, decode_header, header, packet)
+    CLEAR, CONFIG, DROP_CAUSES, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_UNCONFIGURED, FLAG_CAPTURE,
+    FLAG_DISCARD, FLUSH, MASK, PATTERN, STATUS, ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, crc8, decode_header,
+    header, packet, trailer)
 
 # top segment
 TOP_PENDING = 22
@@ -18,6 +20,8 @@ TOP_PENDING = 22
 # host segment
 CLEAR_COUNTERS = 1 << 0
 HOST_PENDING = 56
+HOST_UNCONFIGURED = 57
+HOST_RESYNC = 58
 
 # capture segment
 SETTLE = (0, 8)
@@ -67,6 +71,43 @@ def recovery(model, rng, configs):
 
 def returned_opcodes(returned):
     return [(decode_header(entry.words[0]).opcode, entry.status & ST_COMMIT) for entry in returned]
+
+
+def not_header(rng):
+    """A random word whose low byte is not the CRC-8 of the rest, so a hunt passes over it."""
+    upper = rng.getrandbits(24)
+    return upper << 8 | (crc8(upper) ^ rng.randint(1, 255))
+
+
+def blind_pattern(rng, length, claimed):
+    """A PATTERN header that claims claimed words, then length payload words and a trailer, none of which
+    reads as a good header."""
+    payload = [not_header(rng) for _ in range(length)]
+    while True:
+        words = [header(PATTERN, 0, claimed)] + payload
+        last = trailer(words)
+        if not decode_header(last).crc_ok:
+            return words + [last]
+        payload[-1] = not_header(rng)
+
+
+def bad_trailer(words):
+    words = list(words)
+    words[-1] ^= 1
+    return words
+
+
+async def head_state(jtag):
+    """Drop counters, UNCONFIGURED and RESYNC from the host segment, and the top and host PENDING bits."""
+    await jtag.idle(CROSSING_TCK)
+    seen = await jtag.segnet()
+    host = seen[SEG_HOST]
+    return ((drop_counters(host), field(host, HOST_UNCONFIGURED, 1), field(host, HOST_RESYNC, 1)),
+            (field(seen[SEG_TOP], TOP_PENDING, 1), field(host, HOST_PENDING, 1)))
+
+
+def model_state(model):
+    return list(model.counters), int(not model.configured), int(model.resync)
 
 
 @cocotb.test()
@@ -365,10 +406,10 @@ async def test_update_during_hunt_meets_alias(dut):
 @cocotb.test()
 async def test_clk_reset_mid_packet_alias(dut):
     """rst_n pulses while a PATTERN is on the pads, and the pads then go on with the rest of it, which holds
-    a payload word that passes as a MASK header of 40 words. The head comes out of reset unconfigured, and
-    the first word it takes is payload with a bad CRC-8, so it counts a header CRC drop and hunts. The
-    alias is counted as unconfigured and dropped as one word, and the recovery CONFIG behind the PATTERN is
-    taken."""
+    a payload word that passes as a MASK header of 40 words. The head leaves reset unconfigured and
+    hunting, with the hunt's header CRC drop taken as counted, so the payload words with a bad CRC-8 in
+    front of the alias count nothing. The alias is counted as unconfigured and dropped as one word, and the
+    recovery CONFIG behind the PATTERN is taken."""
     bench, jtag, rng, _ = await configured(dut, 148)
     model = bench.model
     wide = width_configs(bench.num_nodes, [16] * bench.num_nodes, shifts=16, warmup=2)
@@ -393,8 +434,8 @@ async def test_clk_reset_mid_packet_alias(dut):
         returned += bench.submit(more)
     if (CONFIG, ST_COMMIT) not in returned_opcodes(returned):
         problems.append("stimulus: the model returns no committed CONFIG")
-    if model.counters[DROP_HDR_CRC] != 1 or model.counters[DROP_UNCONFIGURED] < 1:
-        problems.append(f"stimulus: model counters {model.counters}, expected one header CRC drop and the alias")
+    if model.counters[DROP_HDR_CRC] or model.counters[DROP_UNCONFIGURED] < 1:
+        problems.append(f"stimulus: model counters {model.counters}, expected no header CRC drop and the alias")
     await bench.quiet(cycles=64)
     counters = drop_counters(await jtag.read_seg(SEG_HOST))
     dut._log.info(f"drop counters {counters}, model {model.counters}")
@@ -405,15 +446,236 @@ async def test_clk_reset_mid_packet_alias(dut):
     bench.check_timing()
 
 
+@cocotb.test()
+async def test_clk_reset_alias_first_then_update(dut):
+    """rst_n pulses inside a PATTERN, and the first word on the pads after the reset passes as a MASK header
+    of 40 words. The head leaves reset hunting, so it counts that word as unconfigured and drops it as one
+    word, and the pads count it as one word too. A drop-counter clear shifted in after the reset, with the
+    pads cut right behind the alias, is applied within the crossing time. The rest of the PATTERN has bad
+    CRC-8s, which count no header CRC drop in the hunt that the reset started, and the recovery CONFIG
+    behind it is taken."""
+    bench, jtag, rng, _ = await configured(dut, 149)
+    model = bench.model
+    wide = width_configs(bench.num_nodes, [16] * bench.num_nodes, shifts=16, warmup=2)
+    bench.submit(model.config_packet(wide))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet()
+    await jtag.open(1 << SEG_TOP | 1 << SEG_HOST)
+    length = model.geometry.pattern_words
+    words = blind_pattern(rng, length, length)
+    sent = 2
+    words[sent] = header(MASK, 0, 40)
+    bench.submit(words[:sent], model=False)
+    await bench.cycles(40)
+    await bench.reset()
+    jtag.after_clk_reset()
+
+    problems = []
+    if bench.submit(words[sent:sent + 1]) or model.counters != [0, 0, 0, 0, 1, 0] or not model.hunting:
+        problems.append(f"stimulus: the model does not drop the alias as one word after the reset "
+                        f"(counters {model.counters})")
+    await bench.cycles(40)
+    state, pending = await head_state(jtag)
+    if state != model_state(model):
+        problems.append(f"behind the alias: drop counters, UNCONFIGURED and RESYNC read {state}, model "
+                        f"{model_state(model)}")
+    await jtag.segnet({SEG_HOST: CLEAR_COUNTERS})
+    state, pending = await head_state(jtag)
+    model.counters = [0] * DROP_CAUSES
+    if pending != (0, 0):
+        problems.append(f"top and host PENDING read {pending} with the pads cut behind the alias, expected (0, 0)")
+    if state != model_state(model):
+        problems.append(f"after the clear: drop counters, UNCONFIGURED and RESYNC read {state}, model "
+                        f"{model_state(model)}")
+
+    bench.submit(words[sent + 1:])
+    await bench.quiet(cycles=64)
+    state, _ = await head_state(jtag)
+    if model.counters[DROP_HDR_CRC]:
+        problems.append(f"stimulus: the model counts a header CRC drop in the hunt from reset ({model.counters})")
+    if state != model_state(model):
+        problems.append(f"after the rest of the PATTERN: drop counters, UNCONFIGURED and RESYNC read {state}, "
+                        f"model {model_state(model)}")
+    # the reset cleared the model's geometry, so the recovery is built once its CONFIG is fed
+    returned = bench.submit(model.config_packet(wide))
+    for more in recovery(model, rng, wide)[1:]:
+        returned += bench.submit(more)
+    returned += bench.submit(bad_trailer(packet(STATUS, 0, [0] * model.num_nodes)))
+    if (CONFIG, ST_COMMIT) not in returned_opcodes(returned):
+        problems.append("stimulus: the model returns no committed CONFIG")
+    await bench.quiet(cycles=64)
+    state, _ = await head_state(jtag)
+    dut._log.info(f"drop counters, UNCONFIGURED and RESYNC {state}, model {model_state(model)}")
+    if state != model_state(model):
+        problems.append(f"after the recovery: drop counters, UNCONFIGURED and RESYNC read {state}, model "
+                        f"{model_state(model)}")
+    assert not problems, "clk reset with an alias as the first word:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_failed_status_or_clear_keeps_pending(dut):
+    """A STATUS, and in a second run a CLEAR, with a bad CRC-16 between compare PATTERNs n and n + 1. A
+    STATUS or CLEAR without COMMIT changes nothing in the nodes, so the responses of the last two shifts
+    of n stay pending and are compared in the first two slots of n + 1. A defect in cell 0 of chain 0 of
+    node 1's core is captured only at the end of n - 1, so it shows only in the last shift of n, and node 1
+    must report a sticky fail with pattern 1 (n, counted from the CLEAR) and shift 15."""
+    bench = ScanBench(dut, seed=150)
+    await bench.start()
+    rng = random.Random(150)
+    model = bench.model
+    nodes = bench.num_nodes
+    target = 1
+    configs = compare_configs(rng, nodes)
+    # node 1 has the largest span, so the responses of its last two shifts land in the next PATTERN
+    configs[target] = compare(3, 1, 16, warmup=3)
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet()
+    bench.core(target).defect_chain.value = 0
+    bench.core(target).defect_position.value = 0
+    bench.core(target).defect.value = 1
+    model.cores[target].defects.append((0, 0))
+
+    problems = []
+    for label in ("STATUS", "CLEAR"):
+        bench.submit(packet(CLEAR))
+        await bench.quiet()
+        # the tester's expected values come from a good machine over the planned sequence
+        good = copy.deepcopy(model)
+        good.cores[target].defects = []
+        failed = bad_trailer(packet(STATUS, 0, [0] * nodes) if label == "STATUS" else packet(CLEAR))
+        steps = [lambda: good.random_pattern(rng, FLAG_CAPTURE), lambda: good.random_pattern(rng),
+                 lambda: failed, lambda: good.random_pattern(rng), lambda: good.flush_packet()]
+        planned = []
+        for make in steps:
+            words = make()
+            if decode_header(words[0]).opcode in (PATTERN, FLUSH):
+                words = with_expected(good, words)
+            good.feed(words)
+            planned.append(words)
+        returned = []
+        for words in planned:
+            returned += bench.submit(words)
+        status = bench.submit(packet(STATUS, 0, [0] * nodes))[0]
+        await bench.quiet()
+        expected = [0] * nodes
+        expected[target] = (1 << 31) | (1 << 16) | 15
+        if len(returned) != len(planned) or not returned[2].status & ST_CRC_ERR:
+            problems.append(f"stimulus, {label}: the model does not return the failed {label} without COMMIT")
+        if status.words[1:-1] != expected:
+            problems.append(f"model, {label}: STATUS words {[f'{w:08x}' for w in status.words[1:-1]]}, expected "
+                            f"{[f'{w:08x}' for w in expected]}")
+        if int(dut.sts_scan_fail.value) != 1:
+            problems.append(f"{label}: sts_scan_fail is low after the defect was compared")
+        dut._log.info(f"{label}: node STATUS words {[f'{w:08x}' for w in status.words[1:-1]]}")
+    bench.check_returned()
+    assert not problems, "failed STATUS or CLEAR between compare patterns:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_update_waits_for_claimed_length(dut):
+    """A PATTERN header with a good CRC-8 claims 1,000 words more than its packet has. The head drops it for
+    its length, and the hunt over its payload makes the head unconfigured, but the pads count it by its
+    length. A drop-counter clear shifted in while it is on the pads stays PENDING through the rest of the
+    packet and a stray CLEAR header of the wrong length, and is applied once the head has taken the
+    recovery CONFIG, so a bad STATUS right behind the CONFIG is counted after the clear."""
+    bench, jtag, rng, configs = await configured(dut, 151)
+    model = bench.model
+    await jtag.open(1 << SEG_TOP | 1 << SEG_HOST)
+    length = model.geometry.pattern_words
+    wrong = blind_pattern(rng, length, length + 1000)
+    problems = []
+    bench.submit(wrong[:3])
+    await bench.cycles(40)
+    await jtag.segnet({SEG_HOST: CLEAR_COUNTERS})
+    state, pending = await head_state(jtag)
+    if pending != (1, 1):
+        problems.append(f"top and host PENDING read {pending} inside the wrong PATTERN, expected (1, 1)")
+    if state != model_state(model):
+        problems.append(f"inside the wrong PATTERN: drop counters, UNCONFIGURED and RESYNC read {state}, model "
+                        f"{model_state(model)}")
+
+    bench.submit(wrong[3:] + [header(CLEAR, 0, 1)])
+    await bench.quiet(cycles=64)
+    state, pending = await head_state(jtag)
+    expected = [1, 2, 0, 0, 0, 0]
+    if model.counters != expected or model.configured:
+        problems.append(f"stimulus: model counters {model.counters} in front of the CONFIG, expected {expected} "
+                        f"and the head unconfigured")
+    if pending != (1, 1):
+        problems.append(f"top and host PENDING read {pending} with the claimed length not yet taken and no "
+                        f"CONFIG, expected (1, 1)")
+    if state != model_state(model):
+        problems.append(f"in front of the CONFIG: drop counters, UNCONFIGURED and RESYNC read {state}, model "
+                        f"{model_state(model)}")
+
+    returned = bench.submit(model.config_packet(configs))
+    model.counters = [0] * DROP_CAUSES
+    bench.submit(bad_trailer(packet(STATUS, 0, [0] * model.num_nodes)))
+    for more in recovery(model, rng, configs)[1:]:
+        bench.submit(more)
+    if returned_opcodes(returned) != [(CONFIG, ST_COMMIT)]:
+        problems.append("stimulus: the model does not take the recovery CONFIG")
+    await bench.quiet(cycles=64)
+    state, pending = await head_state(jtag)
+    dut._log.info(f"drop counters, UNCONFIGURED and RESYNC {state}, model with the clear after the CONFIG "
+                  f"{model_state(model)}")
+    if pending != (0, 0):
+        problems.append(f"top and host PENDING read {pending} after the recovery, expected (0, 0)")
+    if state != model_state(model):
+        problems.append(f"after the recovery: drop counters, UNCONFIGURED and RESYNC read {state}, model with "
+                        f"the clear after the CONFIG {model_state(model)}")
+    assert not problems, "update behind a PATTERN that claims too many words:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_resync_skips_found_pattern_by_length(dut):
+    """A stray FLUSH header of the wrong length is dropped for its length, enters resync and starts a hunt,
+    which finds the next PATTERN at once. That PATTERN has the right length, so in resync it is skipped by
+    that length and counted, and a CLEAR packet in its payload is not taken. The head reads one length drop
+    and one resync drop and stays configured, and a discard-unload PATTERN then ends resync."""
+    bench, jtag, rng, _ = await configured(dut, 152)
+    model = bench.model
+    await jtag.open(1 << SEG_TOP | 1 << SEG_HOST)
+    geometry = model.geometry
+    payload = model.random_pattern(rng)[1:-1]
+    payload[:2] = packet(CLEAR)
+    following = packet(PATTERN, 0, payload)
+    problems = []
+    returned = bench.submit([header(FLUSH, 0, geometry.flush_words + 1)] + following)
+    probe = bench.submit(packet(STATUS, 0, [0] * model.num_nodes))[0]
+    if returned or model.counters != [0, 1, 0, 0, 0, 1] or not model.configured or not model.resync:
+        problems.append(f"stimulus: the model does not skip the PATTERN in resync (counters {model.counters})")
+    if probe.status != ST_COMMIT | ST_DROPPED | ST_RESYNC:
+        problems.append(f"stimulus: the model returns the STATUS with status {probe.status:02x}")
+    await bench.quiet()
+    state, _ = await head_state(jtag)
+    if state != model_state(model):
+        problems.append(f"behind the skipped PATTERN: drop counters, UNCONFIGURED and RESYNC read {state}, "
+                        f"model {model_state(model)}")
+
+    bench.submit(model.random_pattern(rng, FLAG_DISCARD))
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.flush_packet())
+    bench.submit(packet(STATUS, 0, [0] * model.num_nodes))
+    await bench.quiet()
+    state, _ = await head_state(jtag)
+    if model.resync or state != model_state(model):
+        problems.append(f"after the discard-unload PATTERN: drop counters, UNCONFIGURED and RESYNC read "
+                        f"{state}, model {model_state(model)}")
+    assert not problems, "PATTERN found by a hunt in resync:\n  " + "\n  ".join(problems)
+    bench.check_cores()
+    bench.check_timing()
+
+
 # cocotb tests that fail on the current design, with the reason
-KNOWN_FAILURES = {
-    "test_second_capture_update_restores_field": "a second capture update that writes back the values in "
-                                                 "effect is ignored, so the first one is applied instead of "
-                                                 "the later",
-    "test_hunt_meets_mask_alias": "an unconfigured head skips a MASK, PATTERN or FLUSH found by a hunt by its "
-                                  "unchecked header length, so a payload word that passes as a header swallows "
-                                  "the recovery CONFIG",
-}
+KNOWN_FAILURES = {}
 
 
 @pytest.mark.parametrize("num_nodes", [2])
@@ -422,8 +684,9 @@ def test_design_review(num_nodes):
                testcase=cocotb_tests(globals(), leave_out=KNOWN_FAILURES))
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
-    for case, reason in KNOWN_FAILURES.items()])
-def test_design_review_known(case):
-    run_known_failure("test_design_review", "tb_n2", case, num_nodes=2)
+if KNOWN_FAILURES:
+    @pytest.mark.parametrize("case", [
+        pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
+        for case, reason in KNOWN_FAILURES.items()])
+    def test_design_review_known(case):
+        run_known_failure("test_design_review", "tb_n2", case, num_nodes=2)

@@ -2,7 +2,6 @@
 import random
 
 import cocotb
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb_tools.runner import get_results
@@ -273,9 +272,6 @@ def test_node_unit():
     fr_runner.run_checked(build_dir, "fr_node", "test_node_unit", seed=4, testcase=MODEL_CASES)
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="the transaction model still drops pending responses at a STATUS or CLEAR without COMMIT, "
-                          "which the interface specification (Chains, compactor and responses) leaves in place")
 def test_node_unit_pending_over_failed_status():
     # Only a case that ran and failed raises AssertionError; a missing run stays an error.
     case = "test_node_pending_over_failed_status"

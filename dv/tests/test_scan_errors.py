@@ -280,12 +280,12 @@ def host_counters(value):
 
 @cocotb.test()
 async def test_unconfigured_after_reset(dut):
-    """From reset to the first CONFIG every MASK, PATTERN and FLUSH is dropped and counted once whatever its
-    length, nothing reaches the nodes or the capture sequencer, and the first CONFIG then works.
-
-    The specification checks the length before the unconfigured state but gives no figures for the head
-    before its first CONFIG, so a packet here may count as a length drop (and enter resync) or as skipped
-    while unconfigured. The test takes either, and logs which."""
+    """From reset to the first CONFIG every MASK, PATTERN and FLUSH is counted once as unconfigured whatever
+    its length, nothing reaches the nodes or the capture sequencer, and the first CONFIG then works. The
+    head leaves reset hunting, so it drops each MASK before the first STATUS as one word and hunts over its
+    payload, which enters resync but counts no header CRC drop. The STATUS ends the hunt, and the packets
+    after it are skipped by the length in their headers. Drop counters, UNCONFIGURED and RESYNC must read
+    as the model gives them."""
     bench = ScanBench(dut)
     await bench.start()
     jtag = FrJtag(dut)
@@ -304,12 +304,14 @@ async def test_unconfigured_after_reset(dut):
             header_indexes.append(bench._tx_count)
             bench.submit(blind_packet(rng, opcode, rng.choice(flag_choices), length))
             sent += 1
-        returned = bench.submit(status_packet(bench))[0]
-        # RESYNC depends on the cause, which is not decided here
-        returned.unknown[-1] |= ST_RESYNC << 16
+        bench.submit(status_packet(bench))
         await bench.quiet(timeout=80000)
-        counters = host_counters(await jtag.read_seg(SEG_HOST))
-        dut._log.info(f"after the opcode {opcode} packets: drop counters {counters}, model {model.counters}")
+        counters, unconfigured, resync = await host_state(jtag)
+        dut._log.info(f"after the opcode {opcode} packets: drop counters {counters}, UNCONFIGURED {unconfigured}, "
+                      f"RESYNC {resync}, model {model_state(model)}")
+        assert (counters, unconfigured, resync) == model_state(model), \
+            f"after the opcode {opcode} packets: drop counters, UNCONFIGURED and RESYNC read " \
+            f"{(counters, unconfigured, resync)}, model {model_state(model)}"
     assert sum(counters) == sent, f"{sent} packets dropped, counters {counters} sum to {sum(counters)}"
     assert counters[DROP_LENGTH] + counters[DROP_UNCONFIGURED] == sent, f"drop counters {counters}"
     requests = bench.request_log[before_requests:]

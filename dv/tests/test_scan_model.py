@@ -7,7 +7,7 @@ import pytest
 
 from model.fr_scan_model import (
     CHAIN_MASK, CHAINS, CLEAR, CONFIG, DISABLED, DROP_HDR_CRC, DROP_LENGTH, DROP_PAYLOAD_CRC, DROP_RESYNC,
-    DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, GF2, LAG, MASK, PATTERN, STATUS,
+    DROP_UNCONFIGURED, DROP_CFG_REJECT, FLAG_CAPTURE, FLAG_DISCARD, FLUSH, GF2, LAG, MASK, PATTERN, STATUS,
     ST_COMMIT, ST_CRC_ERR, ST_DROPPED, ST_RESYNC, ST_UNCONFIGURED, Core, Encoder, Geometry, ModelError,
     NodeConfig, ScanModel, compact, compactor_matrix, compare, config_reject_reason, crc8, crc16, dcmp_table, decode_header,
     encode_rate, header, normal, packet, pad_config_payload, payload_slot, ring_config_payload, ring_config_words,
@@ -259,7 +259,7 @@ def test_head_rules():
     model = ScanModel(num_nodes=2, chain_len=4)
     configs = [normal(4, 4), normal(2, 4)]
     good_config = model.config_packet(configs)
-    # unconfigured: PATTERN skipped by its length
+    # straight after reset the hunt drops the PATTERN header as one word and passes over its payload
     geometry = Geometry(configs)
     pattern = model.pattern_packet({0: [1] * 4, 1: [2] * 4}, geometry=geometry)
     assert model.feed(pattern) == []
@@ -386,6 +386,96 @@ def test_hunt_drops_unconfigured_alias_as_one_word():
     assert not model.hunting and not model.configured
     assert model.feed([header(MASK, 0, 2)] + packet(CLEAR)) == []
     assert model.feed([0] + packet(CLEAR))[0].status & ST_UNCONFIGURED
+
+
+def test_reset_leaves_head_hunting():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    configs = [normal(4, 4), normal(2, 4)]
+    alias = header(MASK, 0, 40)
+    # the first word after reset has a bad CRC-8, and the hunt's drop is taken as counted
+    assert model.feed([alias ^ 1]) == []
+    assert model.counters == [0] * 6 and model.hunting and not model.configured and model.resync
+    # a word that reads as a MASK header is dropped as one word, so the CONFIG behind it is taken
+    returned = model.feed([alias] + model.config_packet(configs))
+    assert model.counters == [0, 0, 0, 0, 1, 0]
+    assert len(returned) == 1 and returned[0].status == ST_COMMIT | ST_DROPPED
+    assert not model.hunting and model.configured and not model.resync
+    # the hunt ended at the CONFIG, so the next bad CRC-8 counts
+    model.feed([alias ^ 1])
+    assert model.counters[DROP_HDR_CRC] == 1
+    # a STATUS straight after reset is taken and ends the hunt; the MASK behind it is then skipped by its
+    # length, CLEAR included
+    model.reset()
+    assert model.feed(packet(STATUS, 0, [0, 0]))[0].status == ST_COMMIT | ST_UNCONFIGURED
+    assert model.feed([header(MASK, 0, 2)] + packet(CLEAR)) == []
+    assert model.counters == [0, 0, 0, 0, 1, 0] and not model.hunting
+
+
+def compare_pending_model():
+    """One compare node with one output, observing chain 0 only, after pattern 0; the shifts of the next
+    pattern unload 0 and then 1 from chain 0."""
+    model = single_node_model(compare(1, 0, 2))
+    model.feed(model.mask_packet([1]))
+    model.feed(model.pattern_packet({0: [0b100, 0b100]}))
+    model.cores[0].cells[2] = 1
+    # slot bits: stimulus, expected, mask; both compares of pattern 0 expect 0
+    model.feed(model.pattern_packet({0: [0b100, 0b100]}))
+    return model
+
+
+def test_status_clear_without_commit_keep_pending():
+    for opcode in (STATUS, CLEAR):
+        model = compare_pending_model()
+        words = packet(STATUS, 0, [0, 0]) if opcode == STATUS else packet(CLEAR)
+        words[-1] ^= 1
+        returned = model.feed(words)
+        assert returned[0].status & ST_CRC_ERR and not returned[0].status & ST_COMMIT
+        assert model.counters[DROP_PAYLOAD_CRC] == 1
+        assert [entry.shift for entry in model.nodes[0].pending] == [0, 1]
+        # the FLUSH compares shift 1 of pattern 1, which unloaded 1 against an expected 0
+        model.feed(model.flush_packet({0: [0b100, 0b100]}))
+        assert model.nodes[0].status_word() == (1 << 31) | (1 << 16) | 1
+        # a CLEAR without COMMIT leaves the sticky fail
+        words = packet(CLEAR)
+        words[-1] ^= 1
+        model.feed(words)
+        assert model.feed(packet(STATUS, 0, [0, 0]))[0].words[1] == (1 << 31) | (1 << 16) | 1
+    # a MASK without COMMIT still drops them
+    model = compare_pending_model()
+    words = model.mask_packet([1])
+    words[-1] ^= 1
+    model.feed(words)
+    assert list(model.nodes[0].pending) == [None] * LAG
+    model.feed(model.flush_packet({0: [0b100, 0b100]}))
+    assert not model.nodes[0].fail
+
+
+def test_resync_skips_hunt_found_header_by_length():
+    model = ScanModel(num_nodes=2, chain_len=4)
+    configs = [normal(16, 8), normal(16, 8)]
+    model.feed(model.config_packet(configs))
+    geometry = model.geometry
+    assert (geometry.pattern_words, geometry.mask_words, geometry.flush_words) == (8, 4, 2)
+    rng = random.Random(9)
+    inner = packet(CLEAR)
+    pattern = packet(PATTERN, 0, [0, 0] + inner + [rng.getrandbits(32) for _ in range(4)])
+    mask = packet(MASK, 0, [0] + inner + [0])
+    # a stray FLUSH of the wrong length starts a hunt in resync, and the hunt finds a PATTERN of the right
+    # length at once: it is skipped by that length, so the CLEAR inside is not taken
+    model.feed([header(FLUSH, 0, 3)])
+    assert model.hunting and model.resync and model.configured
+    assert model.feed(pattern) == []
+    assert model.counters == [0, 1, 0, 0, 0, 1]
+    assert not model.hunting and model.resync and model.configured
+    # the same for a MASK found by a hunt after a wrong MASK length
+    model.feed([header(MASK, 0, 5)])
+    assert model.feed(mask) == []
+    assert model.counters == [0, 2, 0, 0, 0, 2] and model.configured
+    # a FLUSH outside a hunt is skipped too, and a discard-unload PATTERN ends resync
+    assert model.feed(packet(FLUSH, 0, [0, 0])) == []
+    assert model.counters[DROP_RESYNC] == 3
+    assert model.feed(model.random_pattern(rng, FLAG_DISCARD))[0].status == ST_COMMIT | ST_DROPPED
+    assert not model.resync
 
 
 def test_unknown_compare_without_commit():

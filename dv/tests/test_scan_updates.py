@@ -69,8 +69,10 @@ async def setup(dut, seed, shifts=16):
     rng = random.Random(seed)
     model = bench.model
     configs = random_configs(rng, bench.num_nodes, shifts=shifts, warmup=2, enable=1.0)
-    # header CRC, then a MASK dropped while unconfigured, then a CONFIG with a bad CRC-16
-    steps = [lambda: [header(MASK, 0, 4) ^ 0x10],
+    # A STATUS ends the hunt that the head leaves reset with, so the header CRC error behind it counts. Then
+    # a MASK dropped while unconfigured, and a CONFIG with a bad CRC-16.
+    steps = [lambda: packet(STATUS, 0, [0] * bench.num_nodes),
+             lambda: [header(MASK, 0, 4) ^ 0x10],
              lambda: packet(MASK, 0, [0] * 4),
              lambda: corrupt_payload(model.config_packet(configs)),
              lambda: model.config_packet(configs),
@@ -282,8 +284,8 @@ async def test_host_update_in_stream(dut):
 @cocotb.test()
 async def test_capture_update_open_handshake(dut):
     """A capture-segment update shifted in while PATTERNs stream and domain 0 still holds its acknowledge
-    from the capture before them: the pads pause after a trailer, PENDING reads 1 and the old fields stay
-    while the acknowledge is held, and once it falls the update is applied whole and the stream resumes."""
+    from the capture before them: the pads pause after a trailer, PENDING reads 1 and the fields read the
+    values written while the acknowledge is held, and once it falls the update is applied whole and the stream resumes."""
     bench, jtag, rng = await setup(dut, 92)
     model = bench.model
     # only the capture segment stays open, so the scans below fit well inside RELEASE
@@ -321,8 +323,8 @@ async def test_capture_update_open_handshake(dut):
     pending = (field(top, TOP_PENDING, 1), field(seen, CAP_PENDING, 1))
     if pending != (1, 1):
         problems.append(f"top and capture PENDING read {pending} with the acknowledge held, expected (1, 1)")
-    if (field(seen, *SETTLE), field(seen, *WINDOW), field(seen, *PULSES)) != (1, 1, 0):
-        problems.append(f"capture segment reads {seen:016x} while the update waits, expected the old fields")
+    if (field(seen, *SETTLE), field(seen, *WINDOW), field(seen, *PULSES)) != (3, 4, pulse_field(new_pulses)):
+        problems.append(f"capture segment reads {seen:016x} while the update waits, expected the fields written")
     if len(bench.accepted) != taken:
         problems.append(f"the pads took {len(bench.accepted) - taken} words while the update waited")
     if not (to_int(dut.cap_ack) or 0) & 1:
