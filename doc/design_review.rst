@@ -206,7 +206,9 @@ Review of the later architecture changes
 Three changes went through the same kind of review, by a reviewer who had only
 the requirements and the plan: the head computing the ring geometry and the
 node's slot engine, the compare origin derived at compare time, and the BIRA
-reference that acts one record late.
+reference that acts one record late. Rows C24 to C28 come from the same kind
+of review of the head's hunt rules that fixed C17 and C22 and of the capture
+segment's shadow-register rule that fixed C19.
 
 .. list-table::
    :header-rows: 1
@@ -440,9 +442,14 @@ reference that acts one record late.
        hunt, and a host update that waits for the skip to end waits until
        enough words have come.
      - high
-     - None yet.
-     - ``test_design_review``: ``test_hunt_meets_mask_alias`` (strict
-       expected failure)
+     - While unconfigured, a MASK, PATTERN or FLUSH header that a hunt finds
+       is counted and dropped as one word, and the hunt goes on, so no
+       unchecked length is skipped. The pads count such a header as one word
+       too, so it holds no update (Errors, commit and recovery; TCK updates
+       of the host and capture segments).
+     - ``test_design_review``: ``test_hunt_meets_mask_alias``,
+       ``test_update_during_hunt_meets_alias``; ``test_scan_stress``: alias
+       faults in every seed
    * - C18
      - A PATTERN header loses one bit and the hunt meets a payload word that
        reads as a STATUS header of 3,000 words with a good CRC-8. The head
@@ -462,9 +469,8 @@ reference that acts one record late.
        a one-word packet, as the head does, because those lengths are fixed
        (TCK updates of the host and capture segments), and the pad framing is
        set again to each packet the head takes by its length. An aliased
-       MASK, PATTERN or FLUSH header met during a hunt still holds an update
-       until the pads have taken its length or the head takes its next header
-       by length, which the specification states.
+       MASK, PATTERN or FLUSH header met during a hunt counts as one word
+       since the fix of C17.
      - ``test_design_review``: ``test_update_after_status_alias``
    * - C19
      - SETTLE is 1 and a capture update that sets it to 3 waits behind a
@@ -476,9 +482,14 @@ reference that acts one record late.
        and the tester then has no way to withdraw a pending change. The
        design applies 3.
      - low
-     - None yet.
-     - ``test_design_review``: ``test_second_capture_update_restores_field``
-       (strict expected failure)
+     - The capture segment works as a shadow register. Its fields read back
+       the values last written, an update equal to them with no action bit is
+       ignored, and any other update replaces the pending one, so writing back
+       the values in effect withdraws a pending change while a read-back scan
+       stays harmless (TCK updates of the host and capture segments).
+     - ``test_design_review``: ``test_second_capture_update_restores_field``;
+       ``test_scan_capture_edges``: ``test_update_withdrawn``; ``fr_cap_chk``
+       read-back assertions
    * - C20
      - A fresh memory at least 6 bits wide gets records for row 0 (column
        3), row 2 (columns 2 and 4), row 3 (columns 0 and 3) and row 6
@@ -530,10 +541,14 @@ reference that acts one record late.
        fail. Found by the random scan stress, where the model and the design
        agree with each other.
      - high
-     - None yet. One candidate rule: the first bad CRC-8 met in a hunt that
-       did not start from one is counted and sets unconfigured and resync.
-     - ``test_scan_stress``: ``test_scan_stress_hunt`` (strict expected
-       failure)
+     - A hunt that passes over a word with a bad CRC-8 counts one header CRC
+       drop and makes the head unconfigured and enter resync, because the
+       word can be a lost header, so the tester's recovery starts with CONFIG
+       (Errors, commit and recovery).
+     - ``test_scan_errors``: ``test_lost_header_behind_each_hunt_start``,
+       ``test_one_header_crc_drop_per_hunt``,
+       ``test_hunt_finds_header_at_once``; ``test_scan_stress``:
+       ``test_scan_stress_hunt``
    * - C23
      - A compare set with C below the chain length loses PATTERN ``n + 1``
        and is recovered as specified. The re-sent ``n - 1`` shifts only C
@@ -544,3 +559,74 @@ reference that acts one record late.
        it rebuilds the chains only when every compare node shifts at least
        its chain length per pattern.
      - ``test_scan_stress`` keeps C of 16 or more on compare nodes
+   * - C24
+     - A 62-word PATTERN streams on 16 nodes and ``rst_n`` falls after its
+       header and two payload words, while the pads go on sending. The head
+       leaves reset unconfigured at a boundary, so the first word after the
+       reset is taken as a header. It is payload that reads as a MASK of 200
+       words with a good CRC-8, and an unconfigured head skips it by that
+       unchecked length, over the rest of the PATTERN and the recovery
+       CONFIG. A host or capture update that crosses after the reset waits
+       for those words too.
+     - medium
+     - The head leaves reset hunting, with the hunt's header CRC drop taken as
+       counted, so the alias is dropped as one word (Errors, commit and
+       recovery).
+     - ``test_design_review``: ``test_clk_reset_alias_first_then_update``,
+       ``test_clk_reset_mid_packet_alias``; ``test_scan_model``:
+       ``test_reset_leaves_head_hunting``
+   * - C25
+     - PATTERN ``n`` commits with its last D responses pending. A STATUS sent
+       before ``n + 1`` has a bit error and returns without COMMIT, and the
+       specification made every trailer without COMMIT discard pending
+       responses, while a STATUS CRC-16 failure enters no resync. The first D
+       slots of ``n + 1`` then return zeros and run no compare, so a defect
+       seen only in those shifts passes and nothing tells the tester to
+       repeat them.
+     - high
+     - Only a MASK, PATTERN or FLUSH trailer without COMMIT discards pending
+       responses. A STATUS or CLEAR without COMMIT changes nothing in the
+       nodes, because it carries no slots.
+     - ``test_design_review``: ``test_failed_status_or_clear_keeps_pending``;
+       ``test_node_unit``: ``test_node_pending_over_failed_status``;
+       ``fr_node_chk`` (``a_status_abort_keeps_pending``,
+       ``a_abort_drops_pending``)
+   * - C26
+     - A PATTERN header with a good CRC-8 claims 1,000 words more than the
+       packet has, and a capture update arrives during it. The pads count the
+       claimed length. The head drops it, and its hunt through the payload
+       makes the head unconfigured, so the later PATTERNs are dropped as one
+       word each and the head takes no header by length. The update waits
+       until the pads have taken the claimed words, where before the change
+       it was applied after the next PATTERN.
+     - low
+     - Stated in TCK updates of the host and capture segments: the update
+       waits for the claimed length or for the tester's recovery CONFIG,
+       which an unconfigured head needs in any case.
+     - ``test_design_review``: ``test_update_waits_for_claimed_length``
+   * - C27
+     - In resync a stray FLUSH header of the wrong length is followed by
+       PATTERN ``n + 1``, which the hunt finds. The sentence on resync came
+       after the new rule for headers that a hunt finds while unconfigured,
+       so it read both as "skip by the checked length" and as "drop as one
+       word", which differ in counters, in the UNCONFIGURED bit and in the
+       recovery.
+     - low
+     - In resync a MASK, FLUSH or non-discard PATTERN whose length checks is
+       skipped by that length whether or not a hunt found it.
+     - ``test_design_review``: ``test_resync_skips_found_pattern_by_length``;
+       ``test_scan_model``: ``test_resync_skips_hunt_found_header_by_length``
+   * - C28
+     - SETTLE is 1, an update that sets 3 waits, and a second update writes 1.
+       The first text of the shadow-register rule defined PENDING as "the
+       fields read back are not yet in effect", which gives 0 once SETTLE
+       reads 1 again, while the update still waits to be applied. It also said
+       SETTLE reads 1 "at once", although a Capture-DR sees the change only
+       after the crossing, and the segment network section still said write
+       fields read back their current values.
+     - low
+     - PENDING means that an update is waiting to be applied, the read-back
+       changes once the update has crossed, and the segment network section
+       points to the capture segment's rule.
+     - ``test_scan_capture_edges``: ``test_update_withdrawn``;
+       ``test_tap_stress`` (capture read-back in its register model)
