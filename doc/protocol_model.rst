@@ -73,8 +73,11 @@ Each of these changes to the rules was run as a variant of the model.
      - recovery restarts two patterns back, with discard-unload
    * - A trailer without COMMIT keeps pending responses
      - all properties hold
-     - kept as specified, since resync already stops the next compare; the
-       rule costs nothing and keeps a node's state simple to reason about
+     - a MASK, PATTERN or FLUSH trailer without COMMIT still discards them,
+       since resync already stops the next compare and the rule keeps a
+       node's state simple. A STATUS without COMMIT keeps them, as in the
+       model, because it enters no resync and discarding would silently skip
+       the next compares (design review C25)
 
 The counterexamples of the first two variants are the top-level tests of the
 resync and lost-CONFIG cases listed in the design review.
@@ -83,6 +86,8 @@ What the model leaves out
 -------------------------
 
 One node, no MASK, STATUS or CLEAR effects beyond the probe, no capture hold,
-no pacing and no hunt: a corrupted header is dropped whole. Geometry is one of
+no pacing and no hunt: a corrupted header is dropped whole and leaves the
+head unconfigured, as the hunt over a word with a bad CRC-8 does in the
+design. Geometry is one of
 two versions. Slots and shifts are not modelled, only the two parts of each
 unload. These are covered by the RTL tests.
