@@ -521,7 +521,8 @@ states besides normal operation, and these rules drive them.
   drop, and the head becomes unconfigured and enters resync, because that word
   can be the header of a CONFIG or PATTERN with a bit error. A hunt counts at
   most one header CRC drop, so a hunt that a bad CRC-8 started counts only that
-  word. A hunt ends when the head takes a header by its length.
+  word, but every such word leaves the head unconfigured and in resync, counted
+  or not. A hunt ends when the head takes a header by its length.
 * While unconfigured, every MASK, PATTERN and FLUSH with a good header is
   skipped by the length in its header and counted. The head has no figures
   then (after a dropped CONFIG the old ones may be stale), so it checks no
@@ -697,28 +698,34 @@ length of its opcode (the node count for CONFIG and STATUS, zero for CLEAR),
 because the head checks these lengths in every state and hunts on from the next
 word. A MASK, PATTERN or FLUSH header with a good CRC-8 counts by its length
 even when the head drops it for a wrong length, unless a hunt found it. A
-header that a hunt finds and the head drops counts as one word, because the
-head hunts on from the next word and the word can be payload. A header taken
-in the cycle an update arrives starts a packet in flight, which is taken whole
-and without a pause before the update is applied.
+header that starts a packet on the pads, that a hunt finds and that the head
+drops counts as one word, because the head hunts on from the next word and the
+word can be payload. A word inside a packet that the pads still count stays
+part of it. The pads learn
+this only when the head decides the word, so they can take up to three further
+words behind it first, each counted as above. A header taken in the cycle an
+update arrives starts a packet in flight, which is taken whole and without a
+pause before the update is applied.
 
 A MASK, PATTERN or FLUSH header that the head drops for a wrong length at a
 boundary still counts by its length on the pads. When the hunt after it makes
 the head unconfigured, the head takes no header by its length until the
-tester's recovery CONFIG, so a waiting update is applied once the pads have
-taken the claimed length or the head has taken that CONFIG, whichever comes
-first.
+tester's recovery CONFIG (or a STATUS or CLEAR, which it takes by length in
+every state), so a waiting update is applied once the pads have taken the
+claimed length or the head has taken such a header, whichever comes first.
 
 After a length error the head hunts, so its own boundaries can part from those
 on the pads. They meet again when the head takes a header that it accepts or
-skips by its length. The pad count is then set to that packet, less the words
-already buffered behind the header, unless the packet ends before the last of
-those words. The update is applied only when both are at a boundary: the pads
-have taken the last word of the packet they count, and the head is between
-packets or hunting. A head left inside a packet of its own when the pads stop,
-with no word buffered, takes further words one at a time, each counted on the
-pads as above, until it reaches a boundary of its own. It takes no word beyond
-that boundary before the update is applied. For example, when a PATTERN header
+skips by its length. The pad count is then set to that packet, and the words
+already buffered behind the header are counted again from its end, so when the
+packet ends among them (a CLEAR, for example) the boundary after it is found
+there and the words after it are framed as above. The update is applied only
+when both are at a boundary: the pads have taken the last word of the packet
+they count, and the head is between packets or hunting. A head left inside a
+packet of its own when the pads stop, with no word buffered, takes further
+words one at a time, each counted on the pads as above, until it reaches a
+boundary of its own. It takes no word beyond that boundary before the update
+is applied. For example, when a PATTERN header
 claims two payload words more than the packet has, the pads stop after the
 header and first payload word of the next PATTERN. The head's hunt after the
 length error passes over payload words with a bad CRC-8, so the head is

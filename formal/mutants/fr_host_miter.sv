@@ -230,6 +230,7 @@ module fr_host_miter #(
       (u_gold.hold_armed_q == u_gate.hold_armed_q) &&
       (u_gold.hold_index_q == u_gate.hold_index_q) &&
       (u_gold.hunting_q == u_gate.hunting_q) &&
+      (u_gold.hunt_counted_q == u_gate.hunt_counted_q) &&
       (u_gold.packet_capture_q == u_gate.packet_capture_q) &&
       (u_gold.packet_opcode_q == u_gate.packet_opcode_q) &&
       (u_gold.resync_q == u_gate.resync_q) &&
@@ -251,6 +252,7 @@ module fr_host_miter #(
       (u_gold.u_cfg.mul_step_q == u_gate.u_cfg.mul_step_q) &&
       (u_gold.u_cfg.word_valid_s1 == u_gate.u_cfg.word_valid_s1) &&
       (u_gold.u_in.fifo_count_q == u_gate.u_in.fifo_count_q) &&
+      (u_gold.u_in.fifo_opened_q == u_gate.u_in.fifo_opened_q) &&
       (u_gold.u_in.frame_left_q == u_gate.u_in.frame_left_q) &&
       (u_gold.u_in.frame_open_q == u_gate.u_in.frame_open_q) &&
       (u_gold.u_in.in_ready_q == u_gate.u_in.in_ready_q) &&
@@ -287,6 +289,7 @@ module fr_host_miter #(
       (u_gold.u_tail.tail_bits_q == u_gate.u_tail.tail_bits_q) &&
       (u_gold.unconfigured_q == u_gate.unconfigured_q) &&
       (u_gold.word_valid_q == u_gate.word_valid_q) &&
+      (u_gold.word_opened_q == u_gate.word_opened_q) &&
       (u_gold.words_left_q == u_gate.words_left_q);
 
   wire unconfigured = u_gold.unconfigured_q;

@@ -48,7 +48,12 @@ module fr_host_chk #(
     input logic [5:0] tail_take_bits,
     input logic [31:0] rt_data,
     input logic hunt_end,
-    input logic [15:0] word_length
+    input logic hunt_single,
+    input logic hunting_q,
+    input logic unconfigured_q,
+    input logic [15:0] word_length,
+    input logic frame_open_q,
+    input logic [15:0] frame_left_q
 );
 
   `include "fr_pkt.vh"
@@ -190,9 +195,12 @@ module fr_host_chk #(
 
   // Pad framing by the header lengths, with a word that fails the CRC-8 or
   // the opcode and flags check, or a CONFIG, STATUS or CLEAR of the wrong
-  // length, taken as a packet of one word, and set to each packet that the head
-  // accepts or skips by its length. The head is quiet for an update only at a
-  // boundary of this framing and with no word taken in that cycle.
+  // length, taken as a packet of one word. When the head takes a header by its
+  // length the framing is set to that packet, and when a hunt finds a header
+  // that the framing opened a packet at and the head drops it, that header is
+  // a packet of one word. The words taken and not yet decided are then framed
+  // again behind it. The head is quiet for an update only at a boundary of
+  // this framing and with no word taken in that cycle.
   function automatic logic pad_header_ok(input logic [31:0] word);
     logic [7:0] crc;
     logic [3:0] opcode;
@@ -211,49 +219,84 @@ module fr_host_chk #(
         !((opcode == FR_OP_CLEAR) && (length != '0));
   endfunction
 
-  logic pad_open_q;
-  logic [16:0] pad_left_q;
-  logic [2:0] pad_ahead_q;
-  logic pad_take;
-  logic [16:0] head_due;
-  logic base_open;
-  logic [16:0] base_left;
-  assign pad_take = in_valid && in_ready;
-  assign head_due = {1'b0, word_length} + 17'd1;
+  // words a header at a boundary opens, itself excluded
+  function automatic logic [16:0] pad_opens(input logic [31:0] word);
+    return pad_header_ok(word) ? 17'(word[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]) + 17'd1 : 17'd0;
+  endfunction
 
-  // words taken from the pads and not yet loaded for the head's decision
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pad_ahead_q <= '0;
-    else pad_ahead_q <= pad_ahead_q + 3'(pad_take) - 3'(fifo_pop);
-  end
+  localparam int AHEAD = 4;
+  logic [16:0] pad_due_q;
+  logic [2:0] pad_ahead_q;
+  logic [31:0] ahead_word_q[AHEAD];
+  logic [AHEAD-1:0] ahead_opened_q;
+  logic head_opened_q;
+  logic pad_take;
+  logic pad_fix;
+  logic [16:0] base_due;
+  logic [AHEAD-1:0] base_opened;
+  assign pad_take = in_valid && in_ready;
+  assign pad_fix  = hunt_end || (hunt_single && head_opened_q);
 
   always_comb begin
-    base_open = pad_open_q;
-    base_left = pad_left_q;
-    if (hunt_end && (head_due >= 17'(pad_ahead_q))) begin
-      base_open = (head_due != 17'(pad_ahead_q));
-      base_left = head_due - 17'(pad_ahead_q);
+    base_due = pad_due_q;
+    base_opened = ahead_opened_q;
+    if (pad_fix) begin
+      base_due = hunt_end ? 17'(word_length) + 17'd1 : 17'd0;
+      for (int i = 0; i < AHEAD; i++) begin
+        if (i < int'(pad_ahead_q)) begin
+          base_opened[i] = (base_due == '0) && pad_header_ok(ahead_word_q[i]);
+          base_due = (base_due == '0) ? pad_opens(ahead_word_q[i]) : base_due - 17'd1;
+        end
+      end
     end
   end
 
+  // words taken from the pads and not yet loaded for the head's decision,
+  // oldest first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pad_open_q <= 1'b0;
-      pad_left_q <= '0;
-    end else if (pad_take && !base_open) begin
-      pad_open_q <= pad_header_ok(in_data);
-      pad_left_q <= {1'b0, in_data[FR_HDR_LEN_LSB+:FR_HDR_LEN_W]} + 17'd1;
-    end else if (pad_take) begin
-      pad_left_q <= base_left - 17'd1;
-      pad_open_q <= (base_left != 17'd1);
+      pad_due_q <= '0;
+      pad_ahead_q <= '0;
+      ahead_opened_q <= '0;
+      head_opened_q <= 1'b0;
     end else begin
-      pad_open_q <= base_open;
-      pad_left_q <= base_left;
+      int fill;
+      fill = int'(pad_ahead_q) - int'(fifo_pop);
+      if (fifo_pop) head_opened_q <= base_opened[0];
+      for (int i = 0; i < AHEAD; i++) begin
+        if (fifo_pop) begin
+          ahead_opened_q[i] <= (i + 1 < AHEAD) ? base_opened[(i+1)%AHEAD] : 1'b0;
+          ahead_word_q[i]   <= ahead_word_q[(i+1)%AHEAD];
+        end else begin
+          ahead_opened_q[i] <= base_opened[i];
+        end
+      end
+      if (pad_take && (fill < AHEAD)) begin
+        ahead_word_q[fill%AHEAD]   <= in_data;
+        ahead_opened_q[fill%AHEAD] <= (base_due == '0) && pad_header_ok(in_data);
+      end
+      pad_ahead_q <= pad_ahead_q + 3'(pad_take) - 3'(fifo_pop);
+      if (pad_take) pad_due_q <= (base_due == '0) ? pad_opens(in_data) : base_due - 17'd1;
+      else pad_due_q <= base_due;
     end
   end
 
+  a_pad_ahead_bound :
+  assert property (@(posedge clk) disable iff (!checking) pad_ahead_q <= 3'(AHEAD));
+
   a_quiet_pad_boundary :
-  assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !pad_open_q && !(in_valid && in_ready));
+  assert property (@(posedge clk) disable iff (!checking) host_quiet |-> (pad_due_q == '0) && !pad_take);
+
+  // With nothing buffered the design's framing stands after the same words.
+  a_pad_framing_match :
+  assert property (@(posedge clk) disable iff (!checking)
+      (pad_ahead_q == '0) && !pad_fix |->
+      (frame_open_q == (pad_due_q != '0)) && (!frame_open_q || (17'(frame_left_q) + 17'd1 == pad_due_q)));
+
+  // An unconfigured head never skips a header that a hunt finds.
+  a_hunt_no_skip :
+  assert property (@(posedge clk) disable iff (!checking)
+      (state_q == 4'd0) && hunting_q && unconfigured_q |=> state_q != 4'd1);
 
   // The tail packs paced frames without masking, so every bit of a packed ring
   // word outside its frame must arrive as zero.
@@ -335,6 +378,8 @@ bind fr_host fr_host_chk #(
     .fifo_count_q    (u_in.fifo_count_q),
     .in_word_valid_q (u_in.in_word_valid_q),
     .fifo_pop        (u_in.queue_pop),
+    .frame_open_q    (u_in.frame_open_q),
+    .frame_left_q    (u_in.frame_left_q),
     .queue_empty     (u_in.buffer_empty),
     .tail_push       (u_tail.out_load),
     .tail_sop        (u_tail.load_header),

@@ -151,10 +151,12 @@ module fr_host (
   wire [FR_WORD_W-1:0] queue_word;
   wire queue_crc_ok;
   wire queue_format_ok;
+  wire queue_opened;
   wire update_stop;
   wire head_idle;
   wire head_starved;
   wire head_framed;
+  wire head_single;
   wire [FR_HDR_LEN_W-1:0] head_length;
   wire pad_boundary;
 
@@ -171,9 +173,11 @@ module fr_host (
       .queue_word     (queue_word),
       .queue_crc_ok   (queue_crc_ok),
       .queue_format_ok(queue_format_ok),
+      .queue_opened   (queue_opened),
       .stop_request   (update_stop),
       .head_starved   (head_starved),
       .head_framed    (head_framed),
+      .head_single    (head_single),
       .head_length    (head_length),
       .pad_boundary   (pad_boundary)
   );
@@ -202,6 +206,7 @@ module fr_host (
   reg word_crc_ok_q;
   reg word_format_ok_q;
   reg word_length_ok_q;
+  reg word_opened_q;
 
   wire word_take;
 
@@ -230,6 +235,15 @@ module fr_host (
     end
   end
 
+  // whether the pad framing took the word under decision as a header
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_opened_q <= 1'b0;
+    end else if (word_load) begin
+      word_opened_q <= queue_opened;
+    end
+  end
+
   // header fields of the word under decision
   wire [FR_HDR_OP_W-1:0] word_opcode = word_data_q[FR_HDR_OP_LSB+:FR_HDR_OP_W];
   wire [FR_HDR_FLAGS_W-1:0] word_flags = word_data_q[FR_HDR_FLAGS_LSB+:FR_HDR_FLAGS_W];
@@ -245,6 +259,7 @@ module fr_host (
   reg unconfigured_q;
   reg resync_q;
   reg hunting_q;
+  reg hunt_counted_q;
   reg hold_armed_q;
   reg [FR_HDR_LEN_W-1:0] words_left_q;
   reg [FR_HDR_OP_W-1:0] packet_opcode_q;
@@ -404,6 +419,7 @@ module fr_host (
   reg clear_resync;
   reg hunt_start;
   reg hunt_end;
+  reg hunt_single;
   reg skip_start;
   reg arm_hold;
   reg clear_counters;
@@ -422,6 +438,7 @@ module fr_host (
     clear_resync = 1'b0;
     hunt_start = 1'b0;
     hunt_end = 1'b0;
+    hunt_single = 1'b0;
     header_accept = 1'b0;
     skip_start = 1'b0;
     arm_hold = 1'b0;
@@ -429,20 +446,20 @@ module fr_host (
 
     case (state_q)
       ST_HEADER: begin
-        // A bad CRC-8 is counted once, not again for every word of the hunt,
-        // and a framed packet is skipped unchecked while unconfigured because
-        // there is no geometry to check its length against. While a segment
-        // update waits the pads stop at a packet boundary, so every word
-        // already taken still belongs to a packet that is finished here.
+        // Any word with a bad CRC-8 can be a lost CONFIG or PATTERN header,
+        // also one met inside a hunt, but a hunt counts only the first. While
+        // unconfigured a framed packet is skipped by its unchecked length,
+        // except that one a hunt finds may be payload, so it is dropped as one
+        // word and the hunt goes on. While a segment update waits the pads stop
+        // at a packet boundary, so every word already taken still belongs to a
+        // packet that is finished here.
         take = word_valid_q;
         if (take) begin
           if (!word_crc_ok_q) begin
-            if (!hunting_q) begin
-              drop[FR_DROP_HDR_CRC] = 1'b1;
-              set_unconfigured = 1'b1;
-              set_resync = 1'b1;
-              hunt_start = 1'b1;
-            end
+            drop[FR_DROP_HDR_CRC] = !hunt_counted_q;
+            set_unconfigured = 1'b1;
+            set_resync = 1'b1;
+            hunt_start = 1'b1;
           end else if (!word_format_ok_q) begin
             drop[FR_DROP_LENGTH] = 1'b1;
             set_unconfigured = word_is_config;
@@ -450,12 +467,14 @@ module fr_host (
             hunt_start = 1'b1;
           end else if (word_is_framed && unconfigured_q) begin
             drop[FR_DROP_UNCONFIGURED] = 1'b1;
-            skip_start = 1'b1;
+            skip_start = !hunting_q;
+            hunt_single = hunting_q;
           end else if (!word_length_ok_q) begin
             drop[FR_DROP_LENGTH] = 1'b1;
             set_unconfigured = word_is_config;
             set_resync = word_is_framed;
             hunt_start = 1'b1;
+            hunt_single = hunting_q && word_is_framed;
           end else if (word_is_framed && resync_q && !word_discard) begin
             drop[FR_DROP_RESYNC] = 1'b1;
             skip_start = 1'b1;
@@ -583,6 +602,7 @@ module fr_host (
 
   wire trailer_emit = emit && emit_eop;
   assign head_framed = hunt_end;
+  assign head_single = hunt_single && word_opened_q;
   assign head_length = word_length;
   assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
   assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
@@ -596,7 +616,10 @@ module fr_host (
       state_q <= ST_HEADER;
       unconfigured_q <= 1'b1;
       resync_q <= 1'b0;
-      hunting_q <= 1'b0;
+      // The pads can be inside a packet when the reset ends, so the head
+      // leaves reset hunting, its header CRC drop taken as counted.
+      hunting_q <= 1'b1;
+      hunt_counted_q <= 1'b1;
       hold_armed_q <= 1'b0;
       dropped_q <= 1'b0;
       words_left_q <= {FR_HDR_LEN_W{1'b0}};
@@ -618,6 +641,12 @@ module fr_host (
         hunting_q <= 1'b1;
       end else if (hunt_end) begin
         hunting_q <= 1'b0;
+      end
+
+      if (hunt_end) begin
+        hunt_counted_q <= 1'b0;
+      end else if (take && (state_q == ST_HEADER) && !word_crc_ok_q) begin
+        hunt_counted_q <= 1'b1;
       end
 
       dropped_q <= (dropped_q || drop_advance) && !trailer_emit;

@@ -5,8 +5,9 @@
 // the input register, so a full queue never drops a word. The queue shifts
 // towards its head entry, so the head reads a register and no read mux.
 // While a segment update waits, ready also falls at the next packet boundary
-// on the pads, found by following the header lengths of the words taken and
-// set again to each packet the head takes by its length.
+// on the pads, found by following the header lengths of the words taken. The
+// head corrects that framing as it decides each header, and the buffered words
+// behind the header are framed again from there.
 module fr_host_in (
     clk,
     rst_n,
@@ -18,9 +19,11 @@ module fr_host_in (
     queue_word,
     queue_crc_ok,
     queue_format_ok,
+    queue_opened,
     stop_request,
     head_starved,
     head_framed,
+    head_single,
     head_length,
     pad_boundary
 );
@@ -31,7 +34,8 @@ module fr_host_in (
 
   localparam IN_DEPTH = 3;
   localparam COUNT_W = 2;
-  localparam ENTRY_W = FR_WORD_W + 2;
+  localparam ENTRY_W = FR_WORD_W + 3;
+  localparam FRAMES_BIT = FR_WORD_W + 2;
   localparam integer NODE_COUNT = NUM_NODES;
   localparam [FR_HDR_LEN_W-1:0] NODE_WORDS = NODE_COUNT[FR_HDR_LEN_W-1:0];
 
@@ -49,11 +53,13 @@ module fr_host_in (
   output wire [FR_WORD_W-1:0] queue_word;
   output wire queue_crc_ok;
   output wire queue_format_ok;
+  output wire queue_opened;
 
   // update stop
   input wire stop_request;
   input wire head_starved;
   input wire head_framed;
+  input wire head_single;
   input wire [FR_HDR_LEN_W-1:0] head_length;
   output wire pad_boundary;
 
@@ -137,26 +143,115 @@ module fr_host_in (
   // open on the pads and how many of its payload words are still due before
   // the trailer. A word that fails the header checks, or a CONFIG, STATUS or
   // CLEAR header of the wrong length, is framed as a one-word packet, the way
-  // the head hunts through it. The framing follows the pad headers, so an
-  // update waits for the end of a MASK, PATTERN or FLUSH that the head hunts
-  // through after a length error.
+  // the head hunts through it.
   reg frame_open_q;
   reg [FR_HDR_LEN_W-1:0] frame_left_q;
   wire frame_header_ok = frames_by_length(in_word_q);
-  wire frame_length_zero = (in_length == {FR_HDR_LEN_W{1'b0}});
-  wire frame_left_zero = (frame_left_q == {FR_HDR_LEN_W{1'b0}});
-  wire frame_left_one = (frame_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
 
-  // queue, entry 0 at the head
+  // queue, entry 0 at the head, with the pad framing's header check and
+  // whether the framing opened a packet at the entry
   reg [ENTRY_W-1:0] fifo_q[0:IN_DEPTH-1];
+  reg [IN_DEPTH-1:0] fifo_opened_q;
   reg [COUNT_W-1:0] fifo_count_q;
   integer e;
+  integer o;
 
   wire [COUNT_W-1:0] fifo_count_d = fifo_count_q + {{(COUNT_W - 1) {1'b0}}, in_word_valid_q} -
       {{(COUNT_W - 1) {1'b0}}, queue_pop};
   wire [COUNT_W-1:0] fifo_fill = fifo_count_q - {{(COUNT_W - 1) {1'b0}}, queue_pop};
   wire [COUNT_W:0] fifo_used_d = {1'b0, fifo_count_d} + {{COUNT_W{1'b0}}, in_take};
   wire fifo_empty = (fifo_count_q == {COUNT_W{1'b0}});
+
+  // Corrections from the head, in the cycle it decides a header. A header
+  // taken by its length sets the framing to its packet. A header that opened a
+  // packet here but that a hunt found and the head drops is a packet of one
+  // word, because the head hunts on from the next word. The buffered words
+  // behind the header are then framed again, so a packet that ends among them
+  // leaves the right boundary behind it.
+  wire framing_fix = head_framed || head_single;
+
+  // We frame the queue again from small compares made side by side, which
+  // keeps the 16-bit counts off the serial path (three chained decrements
+  // missed the clock). Candidate 0 is the header the head decides, or the
+  // framing as it stands when there is no correction, and candidate 1 + r is
+  // queue entry r. Each is a possible packet start with its open flag and
+  // payload count, and eq[j] says that it is open with j payload words due.
+  localparam CANDIDATES = IN_DEPTH + 1;
+  localparam EQ_W = 5;
+  reg [CANDIDATES-1:0] cand_open;
+  reg [FR_HDR_LEN_W-1:0] cand_left[0:CANDIDATES-1];
+  reg [EQ_W-1:0] cand_eq[0:CANDIDATES-1];
+  integer r;
+  integer j;
+
+  always @(*) begin
+    cand_open[0] = framing_fix ? head_framed : frame_open_q;
+    cand_left[0] = framing_fix ? head_length : frame_left_q;
+    for (r = 0; r < IN_DEPTH; r = r + 1) begin
+      cand_open[r+1] = fifo_q[r][FRAMES_BIT];
+      cand_left[r+1] = fifo_q[r][FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
+    end
+    for (r = 0; r < CANDIDATES; r = r + 1) begin
+      for (j = 0; j < EQ_W; j = j + 1) begin
+        cand_eq[r][j] = cand_open[r] && (cand_left[r] == j[FR_HDR_LEN_W-1:0]);
+      end
+    end
+  end
+
+  // Which queue entries sit at a boundary, and the last packet start among
+  // the entries held, with the words of it already behind (skip).
+  reg [IN_DEPTH-1:0] at_boundary;
+  reg [1:0] last_start;
+  reg [1:0] skip;
+  reg [IN_DEPTH-1:0] fixed_opened;
+  integer b;
+
+  always @(*) begin
+    at_boundary[0] = !cand_open[0];
+    at_boundary[1] = at_boundary[0] ? !cand_open[1] : cand_eq[0][0];
+    at_boundary[2] = at_boundary[1] ? !cand_open[2] : (at_boundary[0] ? cand_eq[1][0] : cand_eq[0][1]);
+
+    last_start = 2'd0;
+    skip = 2'd0;
+    if (framing_fix) begin
+      case (fifo_count_q)
+        2'd1: begin
+          last_start = at_boundary[0] ? 2'd1 : 2'd0;
+          skip = at_boundary[0] ? 2'd0 : 2'd1;
+        end
+        2'd2: begin
+          last_start = at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0);
+          skip = at_boundary[1] ? 2'd0 : (at_boundary[0] ? 2'd1 : 2'd2);
+        end
+        2'd3: begin
+          last_start = at_boundary[2] ? 2'd3 : (at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0));
+          skip = at_boundary[2] ? 2'd0 : (at_boundary[1] ? 2'd1 : (at_boundary[0] ? 2'd2 : 2'd3));
+        end
+        default: begin
+          last_start = 2'd0;
+          skip = 2'd0;
+        end
+      endcase
+    end
+
+    fixed_opened = fifo_opened_q;
+    for (b = 0; b < IN_DEPTH; b = b + 1) begin
+      if (framing_fix && (b[COUNT_W-1:0] < fifo_count_q))
+        fixed_opened[b] = at_boundary[b] && cand_open[b+1];
+    end
+  end
+
+  // framing before the registered word
+  wire start_open = cand_open[last_start];
+  wire [FR_HDR_LEN_W-1:0] start_left = cand_left[last_start];
+  wire [EQ_W-1:0] start_eq = cand_eq[last_start];
+  wire base_open = (skip == 2'd0) ? start_open : !start_eq[{1'b0, skip}-3'd1];
+  wire base_left_zero = start_eq[{1'b0, skip}];
+  wire base_left_one = start_eq[{1'b0, skip}+3'd1];
+  wire [FR_HDR_LEN_W-1:0] base_left = start_left - {{(FR_HDR_LEN_W - 2) {1'b0}}, skip};
+  wire [FR_HDR_LEN_W-1:0] base_left_dec = start_left - {{(FR_HDR_LEN_W - 3) {1'b0}}, {1'b0, skip} + 3'd1};
+  wire frame_length_zero = (in_length == {FR_HDR_LEN_W{1'b0}});
+  wire opened_now = !base_open && frame_header_ok;
 
   // Words still due after the registered word, as flags. The boundary comes
   // next when none is due, or when the word taken now is the last one. A word
@@ -167,14 +262,14 @@ module fr_host_in (
   reg due_one;
   always @(*) begin
     if (!in_word_valid_q) begin
-      due_none = !frame_open_q;
-      due_one  = frame_left_zero;
-    end else if (!frame_open_q) begin
+      due_none = !base_open;
+      due_one  = base_left_zero;
+    end else if (!base_open) begin
       due_none = !frame_header_ok;
       due_one  = frame_length_zero;
     end else begin
-      due_none = frame_left_zero;
-      due_one  = frame_left_one;
+      due_none = base_left_zero;
+      due_one  = base_left_one;
     end
     if (due_none) due_one = !pad_frames;
   end
@@ -191,35 +286,22 @@ module fr_host_in (
   wire head_wants = head_starved && buffer_empty && !in_take;
   wire pad_stop = stop_request && boundary_next && !head_wants;
 
-  // Once the head takes a header that it accepts or skips by its length, the
-  // framing is set to that packet. Without this, a pad framing that parted
-  // from the head would stay apart until a real header met it at a boundary,
-  // and a payload word passing as a header in between could hold an update for
-  // as many words as its length field claims. Buffered words already belong to
-  // the packet, so they are taken off. A packet that ends before the last
-  // buffered word leaves the framing as it is.
-  wire [COUNT_W:0] buffered = {1'b0, fifo_count_q} + {{COUNT_W{1'b0}}, in_word_valid_q};
-  wire [FR_HDR_LEN_W:0] head_due = {1'b0, head_length} + 1'b1;
-  wire [FR_HDR_LEN_W:0] buffered_wide = {{(FR_HDR_LEN_W - COUNT_W) {1'b0}}, buffered};
-  wire realign = head_framed && (head_due >= buffered_wide);
-  wire [FR_HDR_LEN_W-1:0] realign_left = head_length - buffered_wide[FR_HDR_LEN_W-1:0];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q <= 1'b0;
       frame_left_q <= {FR_HDR_LEN_W{1'b0}};
-    end else if (realign) begin
-      frame_open_q <= (head_due != buffered_wide);
-      frame_left_q <= realign_left;
-    end else if (in_word_valid_q) begin
-      if (!frame_open_q) begin
-        frame_open_q <= frame_header_ok;
-        frame_left_q <= in_length;
-      end else if (frame_left_zero) begin
-        frame_open_q <= 1'b0;
-      end else begin
-        frame_left_q <= frame_left_q - 1'b1;
-      end
+    end else if (!in_word_valid_q) begin
+      frame_open_q <= base_open;
+      frame_left_q <= base_left;
+    end else if (!base_open) begin
+      frame_open_q <= frame_header_ok;
+      frame_left_q <= in_length;
+    end else if (base_left_zero) begin
+      frame_open_q <= 1'b0;
+      frame_left_q <= base_left;
+    end else begin
+      frame_open_q <= 1'b1;
+      frame_left_q <= base_left_dec;
     end
   end
 
@@ -236,9 +318,25 @@ module fr_host_in (
   always @(posedge clk) begin
     for (e = 0; e < IN_DEPTH; e = e + 1) begin
       if (in_word_valid_q && (fifo_fill == e[COUNT_W-1:0])) begin
-        fifo_q[e] <= {in_format_ok, in_crc_ok, in_word_q};
+        fifo_q[e] <= {frame_header_ok, in_format_ok, in_crc_ok, in_word_q};
       end else if (queue_pop && (e < IN_DEPTH - 1)) begin
         fifo_q[e] <= fifo_q[(e+1)%IN_DEPTH];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_opened_q <= {IN_DEPTH{1'b0}};
+    end else begin
+      for (o = 0; o < IN_DEPTH; o = o + 1) begin
+        if (in_word_valid_q && (fifo_fill == o[COUNT_W-1:0])) begin
+          fifo_opened_q[o] <= opened_now;
+        end else if (queue_pop && (o < IN_DEPTH - 1)) begin
+          fifo_opened_q[o] <= fixed_opened[(o+1)%IN_DEPTH];
+        end else begin
+          fifo_opened_q[o] <= fixed_opened[o];
+        end
       end
     end
   end
@@ -248,6 +346,7 @@ module fr_host_in (
   assign queue_word = fifo_q[0][FR_WORD_W-1:0];
   assign queue_crc_ok = fifo_q[0][FR_WORD_W];
   assign queue_format_ok = fifo_q[0][FR_WORD_W+1];
+  assign queue_opened = fixed_opened[0];
   assign pad_boundary = buffer_empty && !frame_open_q && !in_ready_q;
 
 endmodule
