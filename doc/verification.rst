@@ -371,12 +371,66 @@ need a particular order or timing.
        trailer, in frames below and above 128 bits
    * - ``test_unconfigured_after_reset``
      - MASK, PATTERN and FLUSH of lengths 0 to 256, and a PATTERN of 65,535,
-       before the first CONFIG. Each is counted once, nothing reaches a node
-       or the capture sequencer, and the first CONFIG then works. An
-       unconfigured head has no figures, so each is counted as unconfigured
+       before the first CONFIG. Each is counted once as unconfigured, nothing
+       reaches a node or the capture sequencer, and the first CONFIG then
+       works. The head leaves reset hunting, so the packets before the first
+       STATUS are dropped as one word each and the rest are skipped by their
+       lengths. Drop counters, UNCONFIGURED and RESYNC match the model
    * - ``test_wrong_length_unconfigured``
      - after a dropped CONFIG any length is skipped as unconfigured, and in
-       resync a wrong length is a length drop and a hunt
+       resync a wrong length is a length drop and a hunt. The wrong lengths in
+       resync are headers alone, because a hunt over payload makes the head
+       unconfigured
+   * - ``test_lost_header_behind_each_hunt_start``
+     - a format error, a wrong STATUS length and a CONFIG of the wrong length,
+       each a header alone, then a compare PATTERN whose header fails its
+       CRC-8, and the same loss behind a CONFIG rejected by a rule. The lost
+       header counts one header CRC drop, the head goes unconfigured and into
+       resync, the PATTERN behind it commits nothing, and after the recovery
+       (CONFIG first) no good core fails
+   * - ``test_hunt_finds_header_at_once``
+     - a format error or a wrong STATUS or CLEAR length directly followed by a
+       good PATTERN, which commits with the head still configured, and a
+       wrong PATTERN length followed by one of the right length, which is
+       skipped in resync
+   * - ``test_one_header_crc_drop_per_hunt``
+     - one hunt over a lost PATTERN and 40 words with bad CRC-8s counts one
+       header CRC drop, and the next hunt after a STATUS counts its own
+   * - ``test_update_across_length_error``
+     - a drop-counter clear waits behind a PATTERN whose header claims two
+       words too many. The pads stop after the header and first payload word
+       of the next PATTERN, which the unconfigured hunt drops as one word, and
+       the clear is applied there. A MASK alias behind the stop is counted
+       after it
+   * - ``test_update_during_hunt_meets_alias``
+     - a drop-counter clear shifted in with the pads cut right behind a MASK
+       alias of 40 words that a hunt found, unconfigured after a lost header
+       and configured after a format error. PENDING falls within the crossing
+       time
+   * - ``test_clk_reset_mid_packet_alias``
+     - ``rst_n`` inside a PATTERN whose rest, with a MASK alias of 40 words,
+       still comes on the pads. The head leaves reset hunting, so the words
+       with a bad CRC-8 count no header CRC drop. It drops the alias as one
+       word and takes the recovery CONFIG
+   * - ``test_clk_reset_alias_first_then_update``
+     - the same with the alias as the first word after ``rst_n`` and the pads
+       cut right behind it. A drop-counter clear shifted in then is applied
+       within the crossing time
+   * - ``test_failed_status_or_clear_keeps_pending``
+     - a STATUS, and then a CLEAR, with a bad CRC-16 between compare
+       PATTERNs ``n`` and ``n + 1``, and a defect that shows only in the last
+       shift of ``n``. The pending responses survive, so the sticky fail
+       reports pattern ``n`` and shift 15
+   * - ``test_update_waits_for_claimed_length``
+     - a PATTERN header that claims 1,000 words more than its packet has. A
+       drop-counter clear shifted in during it stays PENDING until the head
+       takes the recovery CONFIG, and a bad STATUS behind the CONFIG counts
+       after the clear
+   * - ``test_resync_skips_found_pattern_by_length``
+     - a stray FLUSH header of the wrong length, then a PATTERN of the right
+       length with a CLEAR packet in its payload. The PATTERN that the hunt
+       finds is skipped by its length in resync (one length and one resync
+       drop, head still configured) and the CLEAR is not taken
    * - ``test_top_pending``
      - the top segment's PENDING with only a host update, only a capture
        update, both and neither held back by a packet still coming in
@@ -398,15 +452,56 @@ Reset edges in these tests are kept 100 ps away from ``clk`` edges, because a
 reset that falls in the same step as a clock edge races the pad model's check.
 
 ``test_scan_stress.py`` sends random pattern sets in bursts with 2 nodes (40
-sets per seed) and 16 nodes (12 sets per seed). CONFIGs change widths, modes
+sets per seed) and 16 nodes (10 sets per seed). CONFIGs change widths, modes
 and bypassed nodes, frames fall below and above 32 bits, and MASK, capture
 and discard-unload PATTERNs, FLUSH, STATUS and CLEAR are mixed with input
-gaps and late acknowledges. At most one fault goes into a burst (header
-CRC-8, payload CRC-16, wrong length, format error, rejected CONFIG, or a cut
-packet), and the tester recovers as the specification says. Host and capture
-updates are shifted in while a packet is cut on the pads. Every returned word,
-chain, drop counter, UNCONFIGURED, RESYNC and PENDING bit and the compare
-results are checked against the model.
+gaps and late acknowledges. At most one fault goes into a burst: a header
+CRC-8 error, a payload CRC-16 error, a wrong length, a format error, a
+rejected CONFIG or a cut packet. Three more kinds aim at the hunt. Payload
+words of a packet whose header is lost are replaced by MASK, PATTERN or FLUSH
+headers with a good CRC-8 (design review C17), some with the length that the
+geometry gives, a lone header with a format error or a wrong fixed length is
+followed by a header with a bad CRC-8 (C22), and a compare PATTERN or FLUSH
+that fails its CRC-16 cares for every response bit, unknown ones included,
+with random expected bits.
+
+The tester learns what was lost only from what comes back. A packet of the
+set whose own trailer does not return with COMMIT is lost, and so are the
+responses that the next packet would carry when a MASK, PATTERN or FLUSH
+trailer returns without COMMIT. After a loss the tester sends a STATUS and
+recovers as the specification says, with CONFIG first when that trailer reads
+UNCONFIGURED or a CONFIG was lost.
+Host and capture updates are shifted in while a packet is cut on the pads.
+Every returned word, DROPPED included on every trailer, and every chain, drop
+counter, UNCONFIGURED, RESYNC and PENDING bit and the compare results are
+checked against the model. ``test_hunt_hides_lost_header`` and
+``test_hunt_drops_alias`` are the smallest streams of the C22 and C17 cases.
+
+``test_tap_stress.py`` drives the TAP pins bit by bit on the 2-node build
+(seeds 1 to 3 in CI and 4 to 6 in ``make regression``, 45 operations each)
+and checks ``tdo_en`` in every TCK cycle and every bit shifted out of TDO
+against a register model written from the specification
+(``fr_tap_stress.py``). Instructions are BYPASS, IDCODE,
+SNAPSHOT, SEGNET and unknown codes. Scans walk through Pause and Exit2, shift
+too few or too many bits now and then, and are cut by five TMS ones. SEGNET
+scans open and close random insertion bits and write random fields and action
+bits into every open segment. Between scans we run safe March programs and
+reloads with a long SENSE, so that MBIST and fuse updates and a START before
+repair-done are refused. We cut a packet on the pads so that host and capture
+updates wait with PENDING (the capture fields read the last value written),
+send packet bursts, and pulse ``trst_n`` and ``rst_n`` at random points, with
+a scan edge or a STATUS packet right after the release. The specification
+bounds when a change shows in a Capture-DR but not the exact cycle, so the
+model keeps every ``clk`` side history still possible (which queued updates
+and unit events have happened, and which updates a reset dropped) and a read
+fails when it fits none of them. The specification gives no bound on how soon
+the TCK side takes the next queued update, so a segment-writing Update-DR
+normally comes at least 24 + 12k TCK cycles after one that wrote k segments.
+One operation breaks this on purpose: an Update-DR with no shift follows
+four cycles after a write, replaces the updates still queued, and the model
+keeps both orders in which the replaced updates can cross (in place, or
+lowest segment first). While a packet burst runs, the drop counters and head
+state bits are not compared.
 
 ``test_review_corners.py`` and ``test_design_review.py`` hold one top test per
 case of the design review (status reads during a ``clk`` reset, updates

@@ -8,9 +8,9 @@ from cocotb.triggers import SimTimeoutError, with_timeout
 from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field, set_field
 from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, to_int
 from model.fr_scan_model import (
-    CHAIN_MASK, CLEAR, CONFIG, FLAG_CAPTURE, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PATTERN, ModelError,
-    ST_DROPPED, STATUS, NodeConfig, compare, config_reject_reason, crc8, decode_header, header, normal, pack_bits,
-    packet, trailer, unpack_words, Geometry)
+    CHAIN_MASK, CLEAR, CONFIG, FLAG_CAPTURE, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, MASK, PATTERN, ModelError,
+    ST_COMMIT, ST_RESYNC, ST_UNCONFIGURED, STATUS, NodeConfig, compare, config_reject_reason, crc8, decode_header,
+    header, normal, pack_bits, packet, trailer, unpack_words, Geometry)
 
 # host segment
 HOST_CLEAR_COUNTERS = 1 << 0
@@ -39,7 +39,10 @@ MAX_ACK_DELAY = 60
 # a stream that has not gone quiet this many cycles after its last word is a hang
 WATCHDOG = 200000
 
-FAULTS = ("header_crc", "payload_crc", "length", "format", "cut")
+# a pattern set that needs more recoveries than this has a tester that does not converge
+MAX_RECOVERIES = 60
+
+FAULTS = ("header_crc", "payload_crc", "length", "format", "cut", "alias", "lost_in_hunt")
 
 
 @dataclass
@@ -53,6 +56,14 @@ class Item:
 
 
 @dataclass
+class Segment:
+    """Words of a burst. item is the plan item that these words carry, whole or with a fault."""
+    words: list
+    item: Item = None
+    label: str = ""
+
+
+@dataclass
 class Plan:
     """A pattern set planned on a good-machine copy of the model: CONFIG, MASK, patterns and FLUSH, with
     the expected and mask fields of compare nodes filled in and failing compares planted where asked."""
@@ -62,6 +73,7 @@ class Plan:
     patterns: list
     flush: Item
     planted: set = dataclass_field(default_factory=set)
+    unknown_compares: bool = False
 
     @property
     def items(self):
@@ -250,6 +262,10 @@ def make_plan(model, rng, configs, patterns, compare_mode, fail_chance, allow_un
     mask_words = scratch.mask_packet(random_masks(rng, scratch))
     scratch.feed(mask_words)
     plan = Plan(configs, Item("config", config_words, 0), Item("mask", mask_words, 0), [], None)
+    # a compare node that observes a chain with an X source returns unknown response bits
+    plan.unknown_compares = any(configs[n].compare and any(scratch.nodes[n].mask >> chain & 1
+                                                           for chain, _ in scratch.cores[n].x_sources)
+                                for n in scratch.geometry.enabled)
     for j in range(patterns):
         choices = [0, FLAG_CAPTURE, FLAG_CAPTURE, FLAG_CAPTURE]
         if allow_unload_only:
@@ -281,17 +297,18 @@ def discard_item(plan, index, loss):
     return Item("discard", packet(PATTERN, fields.flags | FLAG_DISCARD, words[1:-1]), loss)
 
 
-def recovery(plan, model, loss):
-    """The tester's recovery from a lost observation at pattern index loss: CONFIG when the head reports
-    unconfigured, pattern loss - 2 with discard-unload, MASK, then patterns from loss - 1 and FLUSH."""
+def recovery(plan, loss, status):
+    """The tester's recovery from a lost observation at pattern index loss, given the status of the last
+    returned trailer: CONFIG when it reads UNCONFIGURED, pattern loss - 2 with discard-unload, MASK, then
+    patterns from loss - 1 and FLUSH."""
     items = []
-    config_sent = not model.configured
+    config_sent = bool(status & ST_UNCONFIGURED)
     if config_sent:
         items.append(Item("config", plan.config.words, loss))
     restart = max(0, loss - 1)
     if loss >= 2:
         items.append(discard_item(plan, loss - 2, loss))
-    elif model.resync and not config_sent:
+    elif status & ST_RESYNC and not config_sent:
         items.append(discard_item(plan, 0, loss))
     items.append(Item("mask", plan.mask.words, loss))
     items += plan.patterns[restart:] + [plan.flush]
@@ -300,45 +317,110 @@ def recovery(plan, model, loss):
 
 # faults
 
+def alias_header(rng, geometry):
+    """A payload value that reads as a MASK, PATTERN or FLUSH header with a good CRC-8 and legal flags.
+    Now and then its length is the one the geometry gives, so that a head in resync skips by it."""
+    opcode = rng.choice([MASK, PATTERN, FLUSH])
+    flags = rng.randint(0, 7) if opcode == PATTERN else 0
+    exact = {MASK: geometry.mask_words, PATTERN: geometry.pattern_words, FLUSH: geometry.flush_words}[opcode]
+    return header(opcode, flags, rng.choice([40, rng.randint(1, 300), rng.randint(300, 0xFFFF), exact]))
+
+
+def hunt_starter(rng, num_nodes):
+    """Words that make the head drop a header with a good CRC-8 and hunt from the next word: a format
+    error or a wrong fixed length, alone or with a payload and trailer that the hunt passes over."""
+    choice = rng.choice(["format", "stray", "clear_length", "status_length", "blind"])
+    if choice == "format":
+        return [header(rng.choice([STATUS, CLEAR, CONFIG, MASK, FLUSH]), rng.randint(1, 15), rng.randint(0, 6))]
+    if choice == "stray":
+        return [header(rng.choice([0, 7, 8, 11, 15]), rng.randint(0, 15), rng.randint(0, 6))]
+    if choice == "clear_length":
+        return [header(CLEAR, 0, rng.randint(1, 6))]
+    if choice == "status_length":
+        return [header(STATUS, 0, num_nodes + rng.choice([-1, 1, 2]))]
+    return blind_packet(rng, rng.choice([0, 7, STATUS, CLEAR]), rng.randint(1, 15), rng.randint(0, 4))
+
+
+def compare_slots(geometry, opcode):
+    """(stream bit of the expected field, outputs) of every compare slot of a PATTERN or FLUSH."""
+    frames = LAG if opcode == FLUSH else geometry.frames
+    slots = []
+    for n in geometry.enabled:
+        cfg = geometry.configs[n]
+        if cfg.compare:
+            for k in range(frames):
+                slots.append((k * geometry.frame + geometry.prefix[n] + cfg.stimulus, cfg.outputs))
+    return slots
+
+
 def apply_fault(kind, item, rng, num_nodes, configs):
-    """Words that replace item's words for the fault; returns (words, extra words to send behind)."""
+    """Words that replace item's words for the fault; returns (words, extra words to send behind, words
+    to send ahead)."""
     words = list(item.words)
     fields = decode_header(words[0])
+    if kind == "alias":
+        # The header is lost so that a hunt starts at it or right behind it, and payload words that read
+        # as MASK, PATTERN or FLUSH headers wait for the hunt.
+        start = rng.choice(["header_crc", "format", "length"])
+        if start == "header_crc":
+            words[0] ^= 1 << rng.randrange(32)
+        elif start == "format":
+            flags = fields.flags | 8 if fields.opcode == PATTERN else rng.randint(1, 15)
+            words[0] = header(fields.opcode, flags, fields.length)
+        else:
+            words[0] = header(fields.opcode, fields.flags, fields.length + rng.choice([-1, 1, 2]))
+        places = sorted(rng.sample(range(1, len(words) - 1), min(len(words) - 2, rng.choice([1, 1, 2]))))
+        for place in places:
+            words[place] = alias_header(rng, Geometry(configs))
+        return words, [], []
+    if kind == "lost_in_hunt":
+        # a hunt is running when this header arrives with a bad CRC-8
+        words[0] ^= 1 << rng.randrange(32)
+        return words, [], hunt_starter(rng, num_nodes)
+    if kind == "compare_x":
+        # Every compare slot cares for every response bit, unknown ones included, and expects random
+        # values, in a packet whose CRC-16 fails, so nothing of it may take effect.
+        geometry = Geometry(configs)
+        stream = unpack_words(words[1:-1])
+        for at, outputs in compare_slots(geometry, fields.opcode):
+            full = (1 << outputs) - 1
+            stream = (stream & ~(((1 << (2 * outputs)) - 1) << at)) | rng.getrandbits(outputs) << at \
+                | full << (at + outputs)
+        words = packet(fields.opcode, fields.flags, pack_bits(stream, fields.length * 32))
+        words[-1] ^= 1 << rng.randrange(16)
+        return words, [], []
     if kind == "header_crc":
         words[0] ^= 1 << rng.randrange(32)
-        return words, []
+        return words, [], []
     if kind == "payload_crc":
         index = rng.randint(1, len(words) - 1)
         words[index] ^= 1 << (rng.randrange(32) if index < len(words) - 1 else rng.randrange(16))
-        return words, []
+        return words, [], []
     if kind == "length":
         change = rng.choice([d for d in (-2, -1, 1, 2) if fields.length + d >= 0])
         words[0] = header(fields.opcode, fields.flags, fields.length + change)
-        return words, []
+        return words, [], []
     if kind == "format":
         flags = fields.flags | 8 if fields.opcode == PATTERN else rng.randint(1, 15)
         words[0] = header(fields.opcode, flags, fields.length)
-        return words, []
+        return words, [], []
     if kind == "rule":
-        return packet(CONFIG, 0, [c.encode() for c in broken_configs(rng, configs)]), []
+        return packet(CONFIG, 0, [c.encode() for c in broken_configs(rng, configs)]), [], []
     # cut short, then either nothing or a run of words that are never headers
     keep = rng.randint(1, len(words) - 2)
     fill = [] if rng.random() < 0.5 else [not_header(rng) for _ in range(rng.randint(1, len(words) - keep + 2))]
-    return words[:keep], fill
+    return words[:keep], fill, []
 
 
-# packets that can be on the ring between the head and the tail when a drop comes at the head
-RING_PACKETS = 4
-
-
-def loosen_dropped(returned):
-    """DROPPED may come on an earlier returned trailer than the model gives it, when the drop at the head
-    comes while earlier trailers are still on the ring. The model reports it in packet order, and the
-    specification leaves the carrier open, so the bit is left open on those trailers."""
-    for index, entry in enumerate(returned):
-        if entry.status & ST_DROPPED:
-            for near in returned[max(0, index - RING_PACKETS):index + 1]:
-                near.unknown[-1] |= ST_DROPPED << 16
+def fault_kinds(item, plan):
+    kinds = list(FAULTS)
+    if item.kind == "config":
+        kinds.append("rule")
+    if len(item.words) < 3:
+        kinds.remove("alias")
+    if item.kind in ("pattern", "flush") and any(c.enabled and c.compare for c in plan.configs):
+        kinds += ["compare_x"] * (4 if plan.unknown_compares else 1)
+    return kinds
 
 
 def drop_counters(value):
@@ -360,8 +442,8 @@ class Stress:
         self.stats = {}
         self.clean_since_fault = True
         self.capture_changed = False
-        self.pending_fault = None
         self.history = []
+        self.recoveries = 0
 
     def count(self, name):
         self.stats[name] = self.stats.get(name, 0) + 1
@@ -378,18 +460,40 @@ class Stress:
 
     # stream
     def submit(self, words):
-        self.bench.submit(words)
+        return self.bench.submit(words)
 
-    def sane_after(self, words):
+    def outcome(self, segments, next_loss):
+        """Feed the segments of a burst to a copy of the model and return the loss that the tester sees,
+        and whether a CONFIG of the plan was lost, or False when the burst does not leave the head at a
+        packet boundary.
+
+        The tester knows each packet it sent by the trailer that comes back for it. A plan item whose own
+        trailer does not return with COMMIT loses its observation, and a MASK, PATTERN or FLUSH trailer
+        that returns without COMMIT drops the pending responses that the next plan item would carry."""
         scratch = quick_copy(self.model)
+        loss = None
+        config_lost = False
         try:
-            scratch.feed(words)
+            for index, segment in enumerate(segments):
+                following = next((s.item.loss for s in segments[index:] if s.item is not None), next_loss)
+                returned = scratch.feed(segment.words[:-1])
+                closing = scratch.feed(segment.words[-1:])
+                for entry in returned + closing:
+                    discards = decode_header(entry.words[0]).opcode in (MASK, PATTERN, FLUSH)
+                    if discards and not entry.status & ST_COMMIT and following is not None:
+                        loss = following if loss is None else min(loss, following)
+                item = segment.item
+                if item is not None:
+                    whole = bool(closing) and closing[-1].status & ST_COMMIT and closing[-1].words[0] == item.words[0]
+                    if not whole:
+                        loss = item.loss if loss is None else min(loss, item.loss)
+                        config_lost |= item.kind == "config"
         except ModelError:
-            # The model refuses a compare of an unknown response bit even in a packet that will not
-            # commit, so a fault that sets such a mask bit is drawn again.
             self.count("fault drawn again for the model")
             return False
-        return scratch.state == "header"
+        if scratch.state != "header":
+            return False
+        return loss, config_lost
 
     def random_controllers(self):
         for d in range(NUM_DOMAINS):
@@ -431,70 +535,88 @@ class Stress:
                 loss = await self.tap_write(queue[position], compare_mode)
                 position += 1
                 if loss is not None:
-                    queue = recovery(plan, self.model, loss)
+                    queue = self.recover(plan, loss)
                     position = 0
                 continue
             burst = queue[position:position + rng.randint(1, 4)]
+            after = queue[position + len(burst)] if position + len(burst) < len(queue) else None
             fault_at = rng.randrange(len(burst)) if rng.random() < 0.35 else None
-            words, loss = self.build_burst(plan, burst, fault_at)
+            words, (loss, config_lost) = self.build_burst(plan, burst, fault_at, after.loss if after else None)
             self.submit(words)
             position += len(burst)
             if loss is not None:
                 self.clean_since_fault = False
-                queue = recovery(plan, self.model, loss)
-                self.history.append(f"recovery from pattern {loss}: {[(item.kind, item.index) for item in queue]}")
+                queue = self.recover(plan, loss, config_lost)
                 position = 0
             else:
                 self.clean_since_fault = True
             if rng.random() < 0.25:
                 await self.settle()
 
-    def build_burst(self, plan, burst, fault_at):
-        """Words of a burst of items with inserted packets and at most one fault; the fault is drawn again
-        when it would leave the head inside a packet at the end of the burst."""
+    def recover(self, plan, loss, config_lost=False):
+        """A STATUS whose returned trailer tells the head state, then the recovery that it calls for. A
+        CONFIG that did not come back committed is sent again whatever the head state."""
+        self.recoveries += 1
+        if self.recoveries > MAX_RECOVERIES:
+            raise AssertionError(f"stimulus: {self.recoveries} recoveries in one pattern set")
+        probe = self.submit(packet(STATUS, 0, [0] * self.bench.num_nodes))
+        if len(probe) != 1:
+            raise AssertionError("stimulus: the STATUS that reads the head state after a loss is not returned")
+        status = probe[0].status | (ST_UNCONFIGURED if config_lost else 0)
+        queue = recovery(plan, loss, status)
+        self.count("recovery with CONFIG" if status & ST_UNCONFIGURED else "recovery")
+        self.history.append(f"STATUS after the loss reads status {status:02x}; recovery from pattern {loss}: "
+                            f"{[(item.kind, item.index) for item in queue]}")
+        return queue
+
+    def build_burst(self, plan, burst, fault_at, next_loss):
+        """Words of a burst of items with inserted packets and at most one fault, and the loss that the
+        tester sees; the fault is drawn again when it would leave the head inside a packet at the end of
+        the burst."""
         rng = self.rng
         for _ in range(8):
-            words = []
-            history = []
-            loss = None
+            segments = []
+            fault = None
             for index, item in enumerate(burst):
                 extra, inserted_fault = self.insert(item)
-                if inserted_fault and (fault_at is not None or loss is not None):
+                if inserted_fault and (fault_at is not None or fault is not None):
                     # one fault per burst
                     extra = packet(STATUS, 0, [0] * self.bench.num_nodes)
                     inserted_fault = None
                 elif inserted_fault:
-                    loss = item.loss
-                    self.pending_fault = "inserted"
+                    fault = "bad status or clear"
                 if extra:
-                    history.append(f"{decode_header(extra[0])} {'bad CRC-16' if inserted_fault else ''}")
-                words += extra
-                if index == fault_at and loss is None:
-                    kinds = list(FAULTS) + (["rule"] if item.kind == "config" else [])
-                    if extra and decode_header(extra[0]).opcode not in (STATUS, CLEAR) or \
-                            extra and decode_header(extra[0]).flags:
-                        # A bad CRC-8 inside the hunt that a stray packet starts is neither counted nor
-                        # followed by resync, so the packets behind it would commit against chains that
-                        # the lost packet never loaded (see test_hunt_hides_lost_header).
-                        kinds.remove("header_crc")
-                    kind = rng.choice(kinds)
-                    faulted, fill = apply_fault(kind, item, rng, self.bench.num_nodes, plan.configs)
-                    words += faulted + fill
-                    loss = item.loss if loss is None else min(loss, item.loss)
-                    self.pending_fault = f"{kind} on {item.kind}"
-                    history.append(f"{item.kind} {item.index} with {kind}: {len(faulted)} words of {len(item.words)}, "
-                                   f"{len(fill)} fill words")
+                    segments.append(Segment(extra, None, f"{decode_header(extra[0])}"
+                                                         f"{' with a bad CRC-16' if inserted_fault else ''}"))
+                if index == fault_at and fault is None:
+                    kind = rng.choice(fault_kinds(item, plan))
+                    faulted, fill, ahead = apply_fault(kind, item, rng, self.bench.num_nodes, plan.configs)
+                    fault = f"{kind} on {item.kind}"
+                    if ahead:
+                        segments.append(Segment(ahead, None, f"{len(ahead)} words that start a hunt"))
+                    segments.append(Segment(faulted, item, f"{item.kind} {item.index} with {kind}: {len(faulted)} "
+                                                           f"words of {len(item.words)}"))
+                    if fill:
+                        segments.append(Segment(fill, None, f"{len(fill)} fill words"))
                 else:
-                    words += item.words
-                    history.append(f"{item.kind} {item.index} {decode_header(item.words[0])}")
-            if self.sane_after(words):
-                if loss is not None:
-                    self.count(f"fault {self.pending_fault}")
-                self.history += history
-                return words, loss
+                    segments.append(Segment(item.words, item, f"{item.kind} {item.index} "
+                                                              f"{decode_header(item.words[0])}"))
+            seen = self.outcome(segments, next_loss)
+            if seen is not False:
+                if fault is not None:
+                    self.count(f"fault {fault}")
+                if seen[0] is not None:
+                    self.count("bursts with a loss")
+                self.history += [segment.label for segment in segments]
+                return [w for segment in segments for w in segment.words], seen
         # no draw kept the head at a boundary: send the burst clean
-        self.history += [f"{item.kind} {item.index}" for item in burst]
-        return [w for item in burst for w in item.words], None
+        self.count("burst sent clean")
+        segments = [Segment(item.words, item, f"{item.kind} {item.index}") for item in burst]
+        seen = self.outcome(segments, next_loss)
+        if seen is False:
+            raise AssertionError("stimulus: a clean burst leaves the model head inside a packet")
+        self.history += [segment.label for segment in segments]
+        return [w for item in burst for w in item.words], seen
 
     async def tap_write(self, item, compare_mode):
         """A host or capture segment write shifted in while item is cut on the pads after its first words:
@@ -561,11 +683,6 @@ class Stress:
 
     async def settle(self, cycles=40):
         bench = self.bench
-        loosen_dropped(bench.expected)
-        if self.model.dropped_since:
-            # the model holds a drop for the next returned trailer, which the design may already have set
-            for entry in bench.expected[-RING_PACKETS:]:
-                entry.unknown[-1] |= ST_DROPPED << 16
         try:
             await with_timeout(bench.quiet(cycles=cycles, timeout=WATCHDOG), 4 * WATCHDOG * CLK_PS,
                                timeout_unit="ps")
@@ -619,6 +736,7 @@ class Stress:
         geometry = Geometry(configs)
         patterns = rng.randint(2, 6)
         self.capture_changed = False
+        self.recoveries = 0
         plan = make_plan(model, rng, configs, patterns, compare_mode, fail_chance=0.15)
         self.log.info(f"episode {number}: F {geometry.frame}, N {geometry.frames}, "
                       f"{len(geometry.enabled)} nodes enabled, compare {compare_mode}, {patterns} patterns, "

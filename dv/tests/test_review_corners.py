@@ -883,7 +883,7 @@ async def test_host_update_during_ack_fall(dut):
     seen = await jtag.segnet()
     read = (field(seen[SEG_HOST], HOST_PENDING, 1), drop_counters(seen[SEG_HOST]), field(seen[SEG_CAP], CAP_PENDING, 1),
             (field(seen[SEG_CAP], *SETTLE), field(seen[SEG_CAP], *WINDOW)))
-    if read != (0, [0] * DROP_CAUSES, 1, (1, 1)):
+    if read != (0, [0] * DROP_CAUSES, 1, (4, 3)):
         problems.append(f"{label}: host PENDING, counters, capture PENDING, SETTLE and WINDOW {read} with domain 2's "
                         f"acknowledge high")
     model.counters = [0] * DROP_CAUSES

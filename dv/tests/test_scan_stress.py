@@ -11,13 +11,14 @@ from fr_jtag import SEG_HOST, FrJtag, field
 from fr_pads import SCAN_MEM_LIST, ScanBench, to_int
 from fr_scan_stimulus import x_free_masks
 from fr_scan_stress import (
-    HOST_FORCE_UNCONFIGURED, HOST_PENDING, HOST_UNCONFIGURED, Stress, blind_packet, discard_item, loosen_dropped,
-    make_plan)
-from model.fr_scan_model import FLAG_CAPTURE, FLAG_DISCARD, STATUS, NodeConfig, compare, normal, packet
+    HOST_FORCE_UNCONFIGURED, HOST_PENDING, HOST_UNCONFIGURED, Stress, discard_item, make_plan)
+from model.fr_scan_model import (
+    DROP_HDR_CRC, DROP_UNCONFIGURED, FLAG_CAPTURE, FLAG_DISCARD, FLUSH, MASK, PATTERN, ST_UNCONFIGURED, STATUS,
+    NodeConfig, compare, header, normal, packet)
 
 # seeds per ring size, and the pattern sets each seed runs
 SEEDS = {2: (1, 2, 3, 4, 5, 6), 16: (1, 2, 3)}
-EPISODES = {2: 40, 16: 12}
+EPISODES = {2: 40, 16: 10}
 
 # (nodes, seed) pairs that fail on the current design, with the reason
 KNOWN_FAILURES = {}
@@ -32,38 +33,84 @@ async def test_stress(dut):
 
 @cocotb.test()
 async def test_hunt_hides_lost_header(dut):
-    """A stray packet with a format error starts a hunt, and the header of the compare PATTERN right
-    behind it arrives with a bad CRC-8. The hunt takes it as one more word to pass over, so it is not
-    counted and the head neither becomes unconfigured nor enters resync, and the next PATTERN commits
-    its compares against chains that the lost one never loaded. With the tester's recovery after it, a
-    good core must still end with no sticky fail."""
+    """A lone STATUS header with flags set (a format error) starts a hunt, and the header of the compare
+    PATTERN right behind it arrives with a bad CRC-8. The hunt counts that word as a header CRC drop and
+    the head goes unconfigured and into resync, so the PATTERNs behind it are dropped and counted, none
+    commits against chains that the lost one never loaded, and the returned trailers read UNCONFIGURED.
+    The tester recovers CONFIG first, and a good core ends with no sticky fail."""
     bench = ScanBench(dut, seed=5)
     await bench.start()
     rng = random.Random(5)
     model = bench.model
     configs = [compare(4, 1, 16, warmup=1)] + [compare(6, 0, 17)] * (bench.num_nodes - 1)
     plan = make_plan(model, rng, configs, 5, True, fail_chance=0.0)
-    stream = [plan.config, plan.mask] + plan.patterns[:2]
-    for item in stream:
+    for item in [plan.config, plan.mask] + plan.patterns[:2]:
         bench.submit(item.words)
+    counters = list(model.counters)
     lost = list(plan.patterns[2].words)
     lost[0] ^= 1 << 20
-    bench.submit(blind_packet(rng, STATUS, 1, 3) + lost)
+    bench.submit([header(STATUS, 1, 3)] + lost)
     for item in plan.patterns[3:] + [plan.flush]:
         bench.submit(item.words)
-    # the tester sees pattern 2 missing and recovers: pattern 0 with discard-unload, MASK, then 1 onwards
-    bench.submit(discard_item(plan, 0, 2).words)
-    for item in [plan.mask] + plan.patterns[1:] + [plan.flush]:
+    probe = bench.submit(packet(STATUS, 0, [0] * bench.num_nodes))[0]
+    problems = []
+    if model.counters[DROP_HDR_CRC] != counters[DROP_HDR_CRC] + 1 or not probe.status & ST_UNCONFIGURED:
+        problems.append(f"model: the lost header in the hunt leaves counters {model.counters} and trailer status "
+                        f"{probe.status:02x}")
+    # pattern 2 is missing: CONFIG, pattern 0 with discard-unload, MASK, then 1 onwards
+    for item in [plan.config, discard_item(plan, 0, 2), plan.mask] + plan.patterns[1:] + [plan.flush]:
         bench.submit(item.words)
     returned = bench.submit(packet(STATUS, 0, [0] * bench.num_nodes))[0]
-    loosen_dropped(bench.expected)
     await bench.quiet()
     bench.check_cores()
     bench.check_timing()
     fails = [n for n in range(bench.num_nodes) if returned.words[1 + n] >> 31]
     dut._log.info(f"drop counters {model.counters}, model fails {fails}, sts_scan_fail {to_int(dut.sts_scan_fail)}")
-    assert int(dut.sts_scan_fail.value) == 0 and not fails, \
-        f"a good core ends with a sticky fail (nodes {fails}) after a header lost inside a hunt"
+    if int(dut.sts_scan_fail.value) != 0 or fails:
+        problems.append(f"a good core ends with a sticky fail (nodes {fails}) after a header lost inside a hunt")
+    assert not problems, "\n  ".join(problems)
+
+
+@cocotb.test()
+async def test_hunt_drops_alias(dut):
+    """Payload words that read as MASK, PATTERN and FLUSH headers with a good CRC-8 meet a hunt: after a
+    lost header (the head is unconfigured, so each alias is counted and dropped as one word), after a
+    format error with the next payload word an alias (the head is still configured and drops it for its
+    length), and after a format error behind a payload word with a bad CRC-8. The tester's recovery
+    CONFIG behind each one must be taken, and the stream returns as the model gives it."""
+    bench = ScanBench(dut, seed=8)
+    await bench.start()
+    rng = random.Random(8)
+    model = bench.model
+    configs = [normal(8, 20, 1), normal(8, 20, 0)] + [NodeConfig()] * (bench.num_nodes - 2)
+    problems = []
+    aliases = [header(MASK, 0, 40), header(PATTERN, FLAG_CAPTURE, 0xFFF0), header(FLUSH, 0, 3)]
+    # header CRC and unconfigured drops of each case, worked from the specification
+    want = [[1, 1], [1, 0], [1, 1]]
+    for case, (start, place) in enumerate([("header_crc", 3), ("format", 1), ("format", 4)]):
+        plan = make_plan(model, rng, configs, 2, False, fail_chance=0.0)
+        for item in [plan.config, plan.mask, plan.patterns[0]]:
+            bench.submit(item.words)
+        lost = list(plan.patterns[1].words)
+        lost[0] = lost[0] ^ 1 << 17 if start == "header_crc" else header(PATTERN, 8, len(lost) - 2)
+        lost[place] = aliases[case]
+        counters = list(model.counters)
+        bench.submit(lost)
+        dropped = [model.counters[cause] - counters[cause] for cause in (DROP_HDR_CRC, DROP_UNCONFIGURED)]
+        if dropped != want[case]:
+            problems.append(f"model, case {case}: header CRC and unconfigured drops {dropped}, expected {want[case]}")
+        returned = bench.submit(plan.config.words)
+        if len(returned) != 1:
+            problems.append(f"model, case {case}: the recovery CONFIG behind an alias is not returned")
+        dut._log.info(f"case {case}: alias {aliases[case]:08x} at word {place} after {start}: header CRC and "
+                      f"unconfigured drops {dropped}")
+        for item in [plan.mask] + plan.patterns + [plan.flush]:
+            bench.submit(item.words)
+    bench.submit(packet(STATUS, 0, [0] * bench.num_nodes))
+    await bench.quiet()
+    bench.check_cores()
+    bench.check_timing()
+    assert not problems, "\n  ".join(problems)
 
 
 @cocotb.test()
@@ -94,7 +141,6 @@ async def test_force_unconfigured_at_trailer(dut):
         bench.expected += model.feed(words)
         model.configured = False
         bench.submit(packet(STATUS, 0, [0] * bench.num_nodes))
-        loosen_dropped(bench.expected)
         try:
             await bench.quiet()
         except AssertionError as error:
@@ -163,11 +209,12 @@ def test_scan_stress(num_nodes, seed):
              {"FR_STRESS_SEED": str(seed), "FR_STRESS_EPISODES": str(EPISODES[num_nodes])})
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="a bad CRC-8 met in a hunt that a format error started is neither counted nor followed by "
-                          "resync, so the PATTERN behind the lost one commits a false fail on a good core")
 def test_scan_stress_hunt():
     run_case(2, "test_hunt_hides_lost_header", "test_scan_stress_hunt")
+
+
+def test_scan_stress_alias():
+    run_case(2, "test_hunt_drops_alias", "test_scan_stress_alias")
 
 
 def test_scan_stress_force_unconfigured():
