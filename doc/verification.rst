@@ -313,12 +313,14 @@ simulator's initial state.
    * - Test
      - Case
    * - ``test_random_passes``
-     - three passes of random March programs (5 to 16 instructions, four
+     - three passes of random March programs (1 to 16 instructions, four
        operations per element, stripes, random 144-bit backgrounds) and random
        faults, spare rows and IO bits included, with PROGRAM after each, status
-       reads and one refused request during every run, then RELOAD and a
-       retest in which a memory fails exactly when a stuck cell is reachable
-       through its repair
+       reads and, in four runs of five, one request that the running unit
+       refuses, then RELOAD and a retest in which a memory fails exactly when
+       a stuck cell is reachable through its repair. A run of 1,800 cycles or
+       less gets no request, and one of up to 3,200 cycles gets a fuse request
+       in the same scan as START
    * - ``test_damaged_images``
      - eight images of 2 to 58 slots damaged in a header, a payload, a CRC,
        blank slots or by weak bits, reloaded by ``rst_n`` or RELOAD
