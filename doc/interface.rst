@@ -1254,9 +1254,37 @@ latest status snapshot, which the ``clk`` side refreshes continuously, so
 status can be a few TCK cycles old: a ``clk`` side change is seen by a
 Capture-DR at most 9 TCK cycles later. Write fields read back their current
 values (the capture segment's the values last written, see TCK updates of the
-host and capture segments) and an action bit reads 0. The updates of one Update-DR cross one
-segment at a time, lowest index first, and a segment update that is still
-queued when the next Update-DR comes is replaced by the newer one.
+host and capture segments) and an action bit reads 0. Bits that the segment
+tables do not list read 0, and writing them has no effect, so an update that
+changes only such bits changes no field. The same holds for the bits of a
+memory past the memory list (MEM_FAIL, STATUS and FLAGS), and for REPAIR,
+CHANGED and FLAG while MEM_SEL is past the list. MEM_SEL itself reads back the
+value written.
+
+The TCK side keeps at most one queued update per segment, and the queued
+updates cross one at a time, lowest index first, whichever Update-DR wrote
+them. A segment written again while its update is still queued keeps only the
+newer value, which crosses in that segment's turn, and the older value is
+never applied. The update in flight is not affected. For example, when one
+Update-DR writes the MBIST and fuse segments and a second one writes the
+capture and fuse segments while the MBIST update crosses, the capture update
+crosses next and then the fuse update with the second value. A tester that
+needs two updates applied in the order it wrote them waits for the first, for
+example by reading UPD_COUNT, before writing the second.
+
+With ``clk`` at 533 MHz and TCK at 50 MHz or slower, the crossing takes a
+queued update every 6 TCK cycles. Counting from the TCK rising edge on which
+the TAP enters Update-DR, when nothing was queued or in flight before it, the
+``i``-th update of that scan (``i`` from 1) is taken on edge ``6i - 4`` and
+delivered before edge ``6i - 3``. So the ``k`` updates of one scan are all
+delivered within ``6k - 3`` TCK cycles, 33 for all six segments. While TCK is
+stopped or ``rst_n`` is low, queued updates wait.
+
+Test-Logic-Reset reached through TMS closes every insertion bit and selects
+IDCODE, but it leaves the queued updates and the one in flight alone, and they
+cross as TCK runs on. Only ``trst_n`` drops them. A tester can therefore end a
+session with five TMS ones straight after its last Update-DR and still have
+every write applied, provided TCK runs for the time given above.
 
 A ``clk`` reset also clears the TCK side's copy of the status, so no read
 shows status from before the reset once it has begun. From the first TCK rising
@@ -1286,10 +1314,10 @@ than that, so every read after ``trst_n`` shows the changes made while it was
 low.
 
 An update that sets no action bit and changes no field is ignored. An update of
-the MBIST segment while MBIST runs, or of the fuse segment while the fuse
-controller or MBIST is busy, is refused and sets the segment's REFUSED bit; an
-accepted update clears it. Host and capture updates are deferred as described
-above.
+the MBIST segment while MBIST runs or with START before REPAIR_DONE, or of the
+fuse segment while the fuse controller or MBIST is busy, is refused whole and
+sets the segment's REFUSED bit. An accepted update clears it. Host and capture
+updates are deferred as described above.
 
 .. list-table:: Segments
    :header-rows: 1
@@ -1570,6 +1598,22 @@ STEP keeps the last step after a run, and MEM_FAIL is cleared at START.
      - read
      - flag bit per memory
 
+BUSY is high while a reload or a programming pass runs, from the cycle after
+the accepted write, and during the reload after reset. The repair-chain shifts
+at MBIST step ends belong to the run. They show as MBIST_BUSY and never set
+the fuse BUSY, and a fuse update during one is refused because MBIST is busy.
+
+Every reload senses all 127 words of the array, whatever the image. It keeps
+REPAIR_DONE low for at most ``127 x (S + 36) + E + L + 10`` clk cycles,
+counted from the release of ``rst_n`` or from the cycle in which the RELOAD
+update reaches the ``clk`` side. S is SENSE (2 when it is below 2) and L is
+the length of the repair chain in bits, the sum of the memories' repair
+register lengths. E depends on the image: one cycle per slot, one more per
+non-blank record with a good header and a known position, and up to NUM_MEMS +
+1 more per record that is searched for after a lost position. E is therefore
+at most ``58 x (NUM_MEMS + 2)``. With the default memory list (L of 244),
+SENSE of 2 and a blank array the bound is 5,138 cycles, about 9.6 us.
+
 Requests that meet
 ------------------
 
@@ -1601,7 +1645,15 @@ Requests that meet
    * - MBIST or fuse update while that unit or MBIST runs
      - Refused, REFUSED set.
    * - START before ``sts_repair_done``
-     - Refused.
+     - Refused whole, REFUSED set. An instruction or background write in the
+       same update is not made.
+   * - Fuse update during the repair-chain shift at an MBIST step end
+     - Refused, REFUSED set, because MBIST is busy. Fuse BUSY stays low.
+   * - Update-DR that writes a segment whose earlier update is still queued
+     - Only the newer value crosses, in that segment's turn. Queued updates
+       cross lowest index first, whichever Update-DR wrote them.
+   * - Test-Logic-Reset through TMS while updates are queued or in flight
+     - They all cross while TCK runs. Only ``trst_n`` drops queued updates.
    * - CLEAR packet and a failing compare in the same packet
      - The packet has no compare (CLEAR has no payload).
    * - CLEAR packet and host-segment CLEAR_COUNTERS

@@ -13,6 +13,10 @@ module fr_tap_chk #(
     input logic              tdo_en,
     input logic              tck_rst_n,
     input logic              upd_req,
+    input logic              upd_valid,
+    input logic              upd_ready,
+    input logic [       5:0] upd_pending,
+    input logic              upd_src_rst_n,
     input logic              clk,
     input logic              rst_n,
     input logic [       5:0] tap_wr_valid,
@@ -59,6 +63,23 @@ module fr_tap_chk #(
   // a TRST pulse with TCK stopped, once a TCK edge has shown the reset.
   no_update_in_trst :
   assert property (@(posedge clk) !trst_n && !tck_rst_n && tck_reset_seen |-> !upd_req);
+
+  // Update queue pace. With clk at its rated speed the clk half of each
+  // handshake phase ends within one TCK cycle, so an update is taken every
+  // sixth TCK edge while more are queued. The handshake's own TCK reset
+  // stays low for two edges after either reset, which ends an attempt that a
+  // reset cut even when TCK was stopped through it.
+  wire upd_take = upd_valid && upd_ready;
+
+  take_every_sixth_edge :
+  assert property (@(posedge tck)
+      disable iff (!upd_src_rst_n || !tck_reset_seen || !clk_reset_seen)
+      upd_take |=> !upd_ready [* 5] ##1 upd_ready);
+
+  // Only a take empties a queue slot, so a TMS reset keeps queued updates.
+  queue_left_only_by_take :
+  assert property (@(posedge tck) disable iff (!trst_n || !tck_rst_n || !tck_reset_seen)
+      |($past(upd_pending) & ~upd_pending) |-> $past(upd_take));
 
   // clk side
   one_write_per_cycle :
@@ -128,6 +149,10 @@ bind fr_tap fr_tap_chk #(
     .tdo_en         (tdo_en),
     .tck_rst_n      (tck_rst_n),
     .upd_req        (u_upd_hs.src_req_q),
+    .upd_valid      (upd_valid),
+    .upd_ready      (upd_ready),
+    .upd_pending    (u_segnet.pending_q),
+    .upd_src_rst_n  (u_upd_hs.src_hs_rst_n),
     .clk            (clk),
     .rst_n          (rst_n),
     .tap_wr_valid   (tap_wr_valid),
