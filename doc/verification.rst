@@ -496,14 +496,17 @@ a scan edge or a STATUS packet right after the release. The specification
 bounds when a change shows in a Capture-DR but not the exact cycle, so the
 model keeps every ``clk`` side history still possible (which queued updates
 and unit events have happened, and which updates a reset dropped) and a read
-fails when it fits none of them. The specification gives no bound on how soon
-the TCK side takes the next queued update, so a segment-writing Update-DR
-normally comes at least 24 + 12k TCK cycles after one that wrote k segments.
-One operation breaks this on purpose: an Update-DR with no shift follows
-four cycles after a write, replaces the updates still queued, and the model
-keeps both orders in which the replaced updates can cross (in place, or
-lowest segment first). While a packet burst runs, the drop counters and head
-state bits are not compared.
+fails when it fits none of them. The k updates of one scan are delivered
+within 6k - 3 TCK cycles and show in a Capture-DR at most 9 cycles later, so
+a segment-writing Update-DR normally comes at least 6k + 6 TCK cycles after
+one that wrote k segments, and every read from then on must show all k
+updates. A reload must end within the bound given for the fuse segment. One
+operation breaks the pacing on purpose: an Update-DR with no shift follows
+four cycles after a write and replaces the updates still queued, which must
+then cross lowest segment first. Test-Logic-Reset through TMS keeps queued
+updates, and the fuse BUSY bit must stay low through the repair-chain shifts
+of an MBIST run. While a packet burst runs, the drop counters and head state
+bits are not compared.
 
 ``test_review_corners.py`` and ``test_design_review.py`` hold one top test per
 case of the design review (status reads during a ``clk`` reset, updates

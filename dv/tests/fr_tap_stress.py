@@ -1,5 +1,6 @@
 # Seeded random stress of the TAP and segment network at the top, with a register model of every segment
 import copy
+import math
 import random
 
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
@@ -66,12 +67,30 @@ MEM_COLS = 4
 TCK_NS = 20
 CLK_NS = CLK_PS / 1000
 
-# Pacing of the stress, not figures of the specification, which bounds each delivery but not how soon
-# the TCK side takes the next queued update. A later Update-DR that writes segments comes at least this
-# many TCK cycles after the last one, so that its updates never meet queued ones, and the model then
-# takes every earlier update as delivered. Only op_queue_meet breaks the rule, on purpose.
-TCK_PER_UPDATE = 12
-TCK_UPDATE_BASE = 24
+# Crossing pace: the k updates of one scan are delivered within 6k - 3 TCK cycles of its Update-DR edge,
+# and a clk side change shows in a Capture-DR at most STATUS_LAG TCK cycles later. A later Update-DR that
+# writes segments comes no sooner than both allow, so that its updates never meet queued ones, and the
+# model then takes every earlier update as delivered. Only op_queue_meet breaks the rule, on purpose.
+TCK_PER_UPDATE = 6
+TCK_UPDATE_BASE = -3
+STATUS_LAG = 9
+
+# reload length: 127 sensed words, E at most 58 x (NUM_MEMS + 2), and at most 42 repair register bits
+# a memory
+FUSE_WORDS = 127
+RELOAD_WORD_CYCLES = 36
+RELOAD_SLOT_CYCLES = 58
+REPAIR_BITS_MAX = 42
+
+
+def delivery_cycles(updates):
+    """TCK cycles from an Update-DR edge by which all of its updates have reached the clk side."""
+    return TCK_PER_UPDATE * updates + TCK_UPDATE_BASE if updates else 0
+
+
+def settled_gap(updates):
+    """TCK cycles from an Update-DR edge after which every Capture-DR shows all of its updates."""
+    return delivery_cycles(updates) + STATUS_LAG
 
 
 def bits(value, lsb, width):
@@ -236,9 +255,6 @@ def view(state, seg, traffic):
         return value, unknown
     value = write_fields(s, FUSE) | s["fuse_busy"] << 14 | s["full"] << 15 | s["prog_err"] << 16 \
         | s["fuse_refused"] << 17 | s["repair_done"] << 18
-    if s["mb_busy"]:
-        # the step end's chain shift may or may not show as a busy fuse controller
-        unknown |= 1 << 14
     return value, unknown
 
 
@@ -393,6 +409,7 @@ class TapModel:
         self.worlds = [clk_reset_world(())]
         self.gap = 0
         self.gap_needed = 0
+        self.paced = False
         self.cycle = 0
         self.updates_sent = 0
         self.reset_counts = {"trst": 0, "rst": 0, "tms": 0}
@@ -484,6 +501,7 @@ class TapModel:
         self._prune()
         self.trst_low = True
         self.reset_counts["trst"] += 1
+        self.paced = False
         self._tap_reset()
         # the update in flight arrives whole or not at all, and those queued behind it are dropped
         worlds = []
@@ -505,6 +523,7 @@ class TapModel:
                 worlds.append(clk_reset_world(world.queue[start:], world.captured))
         self.rst_low = True
         self.in_flight = False
+        self.paced = False
         self.worlds = self._unique(worlds)
         self.gap = 0
 
@@ -547,13 +566,10 @@ class TapModel:
             self._update_ir()
 
     def _tms_reset(self):
+        # queued updates and the one in flight cross as TCK runs on
         self._tap_reset()
-        # Whether Test-Logic-Reset reached by TMS also drops queued updates is not specified; keep both
-        worlds = list(self.worlds)
-        for world in self.reachable():
-            worlds.append(world.clone(queue=world.queue[:1]))
-            worlds.append(world.clone(queue=()))
-        self.worlds = self._unique(worlds)
+        if self.observe and any(world.queue for world in self.worlds):
+            self.seen["TMS reset with updates queued"] = self.seen.get("TMS reset with updates queued", 0) + 1
 
     def _fail(self, text):
         self.failures.append(f"TCK cycle {self.cycle}: {text}")
@@ -612,7 +628,15 @@ class TapModel:
     def _capture_dr(self):
         if self.ir in (IR_SEGNET, IR_SNAPSHOT):
             worlds = []
-            for world in self.reachable():
+            # past the crossing bound of the last scan every one of its updates shows
+            delivered = self.paced and self.gap >= self.gap_needed
+            reached = self.reachable()
+            if delivered:
+                before = len(reached)
+                reached = [world for world in reached if not world.queue]
+                if self.observe and len(reached) < before:
+                    self.seen["reads after the crossing bound"] = self.seen.get("reads after the crossing bound", 0) + 1
+            for world in reached:
                 worlds.append(world.clone(captured=self._captures(world)))
             self.worlds = worlds
             length = 32 if self.ir == IR_SNAPSHOT else self.chain_layout(self.open)[1]
@@ -658,6 +682,8 @@ class TapModel:
         for name, test in conditions.items():
             if all(test(world.state) for world in self.worlds):
                 self.seen[name] = self.seen.get(name, 0) + 1
+        if opened >> FUSE & 1 and any(world.state["mb_busy"] for world in self.worlds):
+            self.seen["fuse read while a run may last"] = self.seen.get("fuse read while a run may last", 0) + 1
         if len(self.worlds) > 1:
             self.seen["reads left open between histories"] = self.seen.get("reads left open between histories", 0) + 1
 
@@ -725,6 +751,7 @@ class TapModel:
         segments = [seg for seg in range(NUM_SEGS) if scan["open"] >> seg & 1]
         if segments:
             meet = self.gap < self.gap_needed
+            self.paced = not meet and not self.rst_low
             if meet and not self.allow_meet:
                 raise GapTooShort(self.gap_needed - self.gap)
             worlds = []
@@ -754,7 +781,7 @@ class TapModel:
                                       f"{SEG_NAMES[seg]} {bits(sent, layout[('seg', seg)], WRITE_BITS[seg]):#x}"
                                       for seg in segments))
             self.gap = 0
-            self.gap_needed = TCK_UPDATE_BASE + TCK_PER_UPDATE * max(len(world.queue) for world in self.worlds)
+            self.gap_needed = settled_gap(max(len(world.queue) for world in self.worlds))
             self.updates_sent += len(segments)
         self.open = new_open.pop()
         self._scan = None
@@ -770,19 +797,12 @@ class TapModel:
 
 def meet_queues(queue, sent):
     """The queues an Update-DR can leave when updates of an earlier one are still on their way. The one in
-    flight, if any, arrives whole, and a queued update of a segment written again is replaced by the new
-    value. Whether a replaced update keeps its place or the segments then cross lowest index first is
-    not specified, so both orders are kept."""
+    flight, if any, arrives whole. A queued update of a segment written again takes the new value, and
+    every queued update then crosses lowest segment first."""
     queues = set()
-    written = dict(sent)
-    for flight in ((queue[:1], queue[1:]), ((), queue)) if queue else (((), ()),):
-        moving, waiting = flight
-        in_place = tuple((seg, written.get(seg, value)) for seg, value in waiting)
-        waiting_segs = {seg for seg, _ in waiting}
-        in_place += tuple((seg, value) for seg, value in sent if seg not in waiting_segs)
+    for moving, waiting in ((queue[:1], queue[1:]), ((), queue)) if queue else (((), ()),):
         slots = dict(waiting)
-        slots.update(written)
-        queues.add(moving + in_place)
+        slots.update(sent)
         queues.add(moving + tuple(sorted(slots.items())))
     return queues
 
@@ -997,9 +1017,9 @@ class TapStress:
         """Run-Test/Idle until every update and unit event has surely happened, then settle the model."""
         queued = max(len(world.queue) for world in self.model.worlds)
         if queued:
-            await self.idle(TCK_UPDATE_BASE + TCK_PER_UPDATE * queued)
+            await self.idle(delivery_cycles(queued))
             self.model.drain()
-        longest = TCK_UPDATE_BASE
+        longest = STATUS_LAG
         for world in self.model.worlds:
             for chain in world.chains.values():
                 longest = max(longest, self.event_bound(world.state, chain[0]))
@@ -1010,12 +1030,15 @@ class TapStress:
         """Generous TCK cycles for a unit event, from the operations it takes."""
         if event == "run_end":
             cycles = program_operations(state["store"]) * MEM_ROWS * MEM_COLS + 1000
-        elif event in ("reload_end", "program_end"):
-            # a reload after rst_n with the reset SENSE of 2 took 4,967 cycles in this build
+        elif event == "reload_end":
+            cycles = FUSE_WORDS * (max(2, state["sense"]) + RELOAD_WORD_CYCLES) \
+                + RELOAD_SLOT_CYCLES * (NUM_MEMS + 2) + REPAIR_BITS_MAX * NUM_MEMS + 10
+            return math.ceil(cycles * CLK_NS / TCK_NS) + STATUS_LAG + 1
+        elif event == "program_end":
             cycles = 128 * (max(2, state["sense"]) + 45) + 2000
         else:
             cycles = 1000
-        return int(cycles * CLK_NS / TCK_NS * 1.5) + TCK_UPDATE_BASE
+        return int(cycles * CLK_NS / TCK_NS * 1.5) + STATUS_LAG
 
     # segment scans
 
@@ -1404,7 +1427,7 @@ class TapStress:
             else:
                 await self.op_instruction()
             # read back once the updates have crossed; PENDING and the fields are checked
-            await self.idle(TCK_UPDATE_BASE + TCK_PER_UPDATE * NUM_SEGS)
+            await self.idle(settled_gap(NUM_SEGS))
             await self.segnet_scan(writes={}, next_open=self.model.open | watched)
         await self.wait_settled()
         # the rest of the packet, then the updates held behind it
@@ -1509,7 +1532,7 @@ class TapStress:
         cycles = self.ir_cycles(IR_SEGNET) if model.ir != IR_SEGNET else []
         vector, length = self.segnet_vector(values, model.open)
         first = scan_cycles(rng, RTI if cycles else self.start_state, "dr", [vector >> p & 1 for p in range(length)],
-                            idle_before=TCK_UPDATE_BASE + TCK_PER_UPDATE * NUM_SEGS, idle_after=1)
+                            idle_before=settled_gap(NUM_SEGS), idle_after=1)
         # from Update-DR straight on: Select-DR, Capture-DR, Exit1-DR, Update-DR, Run-Test/Idle
         cycles += first[:-1] + [(1, 0), (0, 0), (1, 0), (1, 0), (0, 0)]
         sent = 2 * bin(model.open).count("1")
