@@ -12,18 +12,24 @@ for folder in (Path(__file__).parent, Path(__file__).parent / "tests"):
 # short. Groups that share a build with a longer group start after it, so that they find the build
 # done instead of waiting for it on the build lock.
 GROUP_SECONDS = {
-    "tb_n16": 420,
+    "tb_n16": 460,
     "test_coverage_loss": 480,
     "test_mem_top_test_mem_default_list": 320,
     "tb_n2": 300,
     "tb_n2_edges": 360,
-    "tb_n2_stress0": 320,
-    "tb_n2_stress1": 280,
-    "tb_n2_review": 420,
-    "tb_n16_stress": 330,
-    "test_tap_stress": 240,
+    "tb_n2_stress0": 250,
+    "tb_n2_stress1": 225,
+    "tb_n2_stress2": 340,
+    "tb_n2_review": 275,
+    "tb_n16_stress1": 280,
+    "tb_n16_stress2": 100,
+    "tb_n16_stress3": 245,
+    "test_tap_stress": 380,
+    "test_tap_stress_test_tap_stress_seed[s1]": 120,
+    "test_tap_stress_test_tap_stress_seed[s2]": 100,
+    "test_tap_stress_test_tap_stress_seed[s3]": 165,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
-    "tb_n16_checks": 260,
+    "tb_n16_checks": 280,
     "test_scan_nocmp": 240,
     "test_mem_top_test_mem_reload_only": 200,
     "test_mem_top_test_mem_norow": 185,
@@ -63,11 +69,13 @@ def _build_group(item):
     if name in ("test_review_corners", "test_design_review"):
         return "tb_n2_review" if split else "tb_n2"
     if name == "test_scan_stress":
-        # the 2-node seeds run in two groups by parity, so that neither is the longest group
+        # the 2-node seeds run in three groups and each 16-node seed in its own, so that no stress
+        # group is the longest
         nodes = param.get("num_nodes", 2)
         if not split:
             return f"tb_n{nodes}"
-        return f"tb_n2_stress{param.get('seed', 0) % 2}" if nodes == 2 else "tb_n16_stress"
+        seed = param.get("seed", 0)
+        return f"tb_n2_stress{seed % 3}" if nodes == 2 else f"tb_n16_stress{seed}"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
@@ -75,6 +83,8 @@ def _build_group(item):
         return "tb_n16"
     if name == "test_bira_unit" and item.name.startswith("test_bira_agreement_group0"):
         return "test_bira_unit_test_bira_group0"
+    if name == "test_tap_stress" and split:
+        return f"{name}_{item.name}"
     if name in ("test_bira_unit", "test_mem_top", "test_mem_stress"):
         return f"{name}_{item.name}"
     return name
