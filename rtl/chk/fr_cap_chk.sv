@@ -28,13 +28,14 @@ module fr_cap_chk #(
   genvar d;
 
   // Checks start after the first clock edge in reset, because the state before
-  // it is arbitrary in simulation from random initial values.
+  // it is arbitrary in simulation from random initial values. An edge at time
+  // zero does not count, because it comes from initial values settling.
   logic reset_seen;
 
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
+    if (!rst_n && $time != 0) reset_seen <= 1'b1;
   end
 
   wire checking = rst_n && reset_seen;

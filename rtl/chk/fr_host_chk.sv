@@ -68,10 +68,11 @@ module fr_host_chk #(
 
   // The flops are random until the first reset, so checking starts there. A
   // reset that is already low when the simulation starts has no falling edge,
-  // so a clock edge in reset arms the checks too.
+  // so a clock edge in reset arms the checks too. An edge at time zero does not
+  // count, because it comes from initial values settling.
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_q = 1'b0;
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen_q <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
   /* verilator lint_on PROCASSINIT */
   wire  checking = rst_n && reset_seen_q;
 
