@@ -57,7 +57,8 @@ an IEEE 1149.1 TAP.
   never pulses a burned bit and appends later passes, reload at reset that survives damaged records.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, a status snapshot and a six-segment insertion-bit network.
   Segment updates cross to `clk` by a handshake that a reset of either side clears whole, and host
-  and capture updates wait for the next pad packet boundary. During a `clk` reset the status read
+  and capture updates wait for the next pad packet boundary. The capture segment reads back the
+  last values written, so a pending change can be withdrawn. During a `clk` reset the status read
   from TCK shows the reset state.
 - Build options: no on-chip compare (`rtl/fr_top_nocmp.f`), reload-only fuses
   (`rtl/fr_top_reload.f`), no row redundancy (`rtl/fr_top_norow.f`).
@@ -96,7 +97,7 @@ Python packages and ccache are pinned in `.ci/run`.
 | `make model` | the Murphi packet protocol model (needs `rumur`) |
 | `make synth` | every unit and the whole `fr_top` by one recipe, with a summary table |
 | `make pnr` | places and routes every unit with the OpenROAD flow (`FLOW_HOME` set), unit by unit from one config and SDC because the whole design is about 80,000 cells; outside CI, before a release (several hours) |
-| `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants, and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
+| `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants (formal runs beside the test stage on a quarter of the jobs), and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
 
 The test command is `make test`.
 
@@ -117,60 +118,59 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 
 | Item | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,171 cells, 228 ps slack | `make synth` |
+| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,176 cells, 223 ps slack | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 668 cells, 441 ps slack | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 228 ps, `fr_node`); whole `fr_top` 238 ps | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 223 ps, `fr_node`); whole `fr_top` 220 ps | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.73 to 99.85 percent, seed 11 (F = 125) 97.39; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.84 to 93.51. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 92.67 percent of lines and 96.83 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.10 percent of lines and 95.18 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path): 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on all 8 cores (`JOBS=8`, machine otherwise idle): 26.6 minutes, 136 passed, 0 failed (lint 21 s, elab 13 s, `make test` 11.7 minutes with 131 passed and 10 expected failures, coverage 3 s, formal 410 s, mutants 409 s); the build folder peaked at 2.3 GB and ended at 1.2 GB. With `JOBS=2` pinned to 2 cores the revision before the last two RTL fixes took 66.6 minutes (lint 50 s, elab 24 s, `make test` 41.4 minutes, formal 316 s, mutants 1,088 s; its formal stage failed on the fuse proof that the last fix repaired), and an earlier revision passed whole in 63.1 minutes | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on all 8 cores (`JOBS=8`, machine otherwise idle): 21.8 minutes, 149 passed, 0 failed (lint 18 s, elab 11 s, `make test` 794 s with 144 passed and 7 expected failures, coverage 4 s, formal 534 s beside the test stage, mutants 441 s); the build folder ended at 1.2 GB. The revision before, with formal after the test stage, took 33.8 minutes (`make test` 1,001 s, formal 472 s, mutants 468 s). The sum of the test items' times is 6,855 s. A 2-job run of this revision was not made; earlier revisions with fewer tests took 63.1 and 66.6 minutes | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_cap`,
-`fr_tap` and `fr_fuse` were synthesized on this revision and `fr_top` just before the last change to
-the OTP sequencer (a zero-width pulse skips its setup cycle); the other four units have not changed
-since their figures were taken:
+`fr_tap`, `fr_fuse`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision; the other
+three units have not changed since their figures were taken:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 5,749 | 624 | 0 |
-| `fr_node` | per-core slot | 2,171 | 228 | 0 |
-| `fr_cap` | default | 1,261 | 882 | 0 |
+| `fr_host` | default | 5,954 | 385 | 0 |
+| `fr_node` | per-core slot | 2,176 | 223 | 0 |
+| `fr_cap` | default | 1,324 | 875 | 0 |
 | `fr_tap` | default | 5,371 | 1,159 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 668 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,154 | 238 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
-| `fr_top` | default, whole design | 77,775 | 238 | 0 |
+| `fr_top` | default, whole design | 77,541 | 220 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
 2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
 
-`make pnr` laid out seven units, each from its `make synth` netlist, one flow config and one SDC
+`make pnr` laid out eight units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
-and bounds the handshake data by one `clk` period, so any other crossing is timed and fails. The
-`fr_tap` layout ran with an earlier draft of that SDC and was signed off by `pnr/check.tcl` against
-the final one. `fr_host` and `fr_bira` have not been laid out: both flows were stopped in detailed
-routing. The rows are the RTL of the revisions laid out; since then `fr_tap` gained the reset view
-of the snapshot (5,371 cells at `make synth`), `fr_node` the discard fix (2,171) and `fr_fuse` the
-RECORDS and idle OTP fixes, and those three have not been laid out again.
+and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
+`fr_cap`, `fr_node`, `fr_fuse`, `fr_tap` and `fr_bira` were laid out on the RTL of this revision,
+`fr_coll`, `fr_grp` and `fr_mbist` on earlier revisions with the same RTL. The `fr_host` flow of
+this revision was still in detailed routing when these figures were taken, so `fr_host` has not
+been laid out.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
 | `fr_coll` (1,024 x 64) | 668 / 1,212 | 365 / 483 | 15 / 9 |
 | `fr_grp` (group 1) | 393 / 962 | 763 / 1,092 | 10 / 21 |
-| `fr_cap` | 1,261 / 1,739 | 664 / 1,064 | 19 / 29 |
-| `fr_node` (per-core slot) | 2,170 / 2,692 | 370 / 427 | 13 / 32 |
+| `fr_cap` | 1,324 / 1,782 | 675 / 1,075 | 24 / 31 |
+| `fr_node` (per-core slot) | 2,176 / 2,713 | 267 / 382 | 19 / 33 |
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
-| `fr_fuse` | 4,745 / 6,225 | 432 / 680 | 26 / 37 |
-| `fr_tap` | 5,299 / 6,937 | 1,011 / 1,219 | 28 / 27 |
+| `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
+| `fr_tap` | 5,371 / 7,335 | 997 / 1,214 | 31 / 21 |
+| `fr_bira` (group 1) | 7,154 / 8,463 | 61 / 811 | 26 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
 small memory list (45,538 cells) and run it in Icarus with the ASAP7 cell models: started from X,
@@ -189,7 +189,7 @@ and keep 2.24 percent care bits on average.
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
 tests are marked as expected failures (strict), so CI shows them and does not fail on them.
 
-- Per-core slot area: 2,171 cells against 1,200 (`make synth`), missed after two designs.
+- Per-core slot area: 2,176 cells against 1,200 (`make synth`), missed after two designs.
   The node that parsed the CONFIG in place gave 2,086; taking the geometry from the head removed the
   cross-word adders and comparators but the slot engine that accepts any stride costs more. Most
   cells are in the bit-granular slot logic: position tracking about 405, slot extraction 364 and
@@ -205,45 +205,41 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   the figure at F / 128.
 - The BIRA overflow rule fires at four entries; firing it only at five would recover about two
   thirds of the remaining agreement misses (design review C5).
-- Design review C17 (high, no fix yet): a payload word found by the hunt after a lost header can
-  read as a MASK, PATTERN or FLUSH header with a good CRC-8, and an unconfigured head skips it by
-  its unchecked length, which can swallow the tester's recovery CONFIG (`test_design_review`,
-  expected failure `test_hunt_meets_mask_alias`). The same alias holds a waiting host or capture
-  update until the pads have taken its length.
-- Design review C22 (high, no fix yet): a hunt started by a format error passes over a following
-  header with a bad CRC-8 without counting it or entering resync, so the PATTERN behind the lost one
-  commits and a good core can record a false fail (`test_scan_stress`, expected failure
-  `test_scan_stress_hunt`). The model does the same; the specification needs the rule first.
-- Design review C19 (low, no fix yet): a second capture update that writes back the values in
-  effect is ignored, so the first pending one is applied and cannot be withdrawn
-  (`test_design_review`, expected failure `test_second_capture_update_restores_field`).
-- During a hunt, a payload word that passes as a MASK, PATTERN or FLUSH header still holds a
-  waiting host or capture update until the pads have taken the words it claims or the head takes
-  its next header by length; if the stream stops first, PENDING stays 1 (the specification states
-  it; no test drives it on purpose).
-- Two items of the memory stress regression fail on their own scenario, not on the design:
-  `test_random_passes` seed 4 sends its PROGRAM too late in a short run, and `test_program_errors`
-  seed 4 plans a pass with no new fuse bit and then draws a weak bit from an empty list (`make
-  regression`, expected failures).
-- The checkers other than `fr_hs_chk` and `fr_tap_chk` arm on a clock edge seen in reset and do not
-  ignore the edge at time zero that random initial values can make, which once armed the handshake
-  checker too early; none has fired from it.
-- The transaction model raises an error when a compare reads an unknown response bit even in a
-  packet that will not commit, so the scan stress cannot model a corrupted compare PATTERN and
-  draws such faults again.
-- The scan stress leaves DROPPED unchecked on the few trailers around a drop (it was written when
-  the design and the model placed the bit differently); the design now follows packet order, as the
-  model does, and the check can be made exact.
+- A header that a hunt finds and the head drops counts as one word on the pads only once the head
+  decides it, so the pads can take up to three more words first when an update arrives in those
+  cycles (the specification states it).
+- After a MASK, PATTERN or FLUSH header of the wrong length at a pad boundary, a waiting update
+  waits for the claimed length or for the next header the head takes by length, normally the
+  recovery CONFIG (design review C26, stated in the specification).
+- The memory stress sends no request into runs of 1,800 cycles or less, and nothing flags it (in
+  the regression seeds, seed 1 pass 3 and seed 2 pass 3). It also never checks the fuse REFUSED bit
+  after a refused PROGRAM or RELOAD; the refusal shows only as the absence of senses, repair-done
+  drops and pulses.
+- Queued segment updates cross lowest segment first even when separate Update-DRs wrote them, so
+  while the crossing is held (`rst_n` low or TCK stopped) they can cross out of scan order; a
+  PROGRAM queued before a START then crosses after it and is refused. The specification states the
+  order and tells the tester to wait on UPD_COUNT. The crossing pace of 6 TCK cycles per update
+  holds for TCK at 50 MHz or slower only.
+- The TAP stress compares no drop counter, UNCONFIGURED or RESYNC bit while a packet burst runs,
+  sends no capture PATTERN (so the capture segment's BUSY, DEAD, TIMEOUT and fault bits stay 0),
+  and runs fault-free memories, so BIRA status is only untested or clean and PROGRAM burns nothing.
+  Its model checks the crossing bound with the 9-cycle status lag as slack, and the reload bound with
+  the image terms at their maximum, and no read has been shown to land in the short repair-chain
+  shift at a step end, where the fuse segment must not show BUSY.
+- In the scan stress only about one corrupted compare PATTERN in six reaches an unknown response
+  bit, because most masks hide the chains with X sources, and a resync skip by the exact length
+  after a hunt finds an alias happens only a few times per run.
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
-- When the head takes a header whose packet ends before the last word already buffered behind it
-  (only packets of 0 to 2 payload words, such as CLEAR), the pad framing is not set again to it, so
-  an earlier offset lasts until the next such header (found by reasoning; no test covers it).
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
+- CI with 2 jobs was not timed on this revision. The test items alone sum to 6,855 s in the 8-job
+  run, so the 100-minute bound with 2 jobs is not confirmed for it.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
+- `fr_host` has not been laid out: its flow of this revision was still in detailed routing when
+  the layout figures were taken.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
 - The default-memory-list regression (`make regression`) has not been timed as a whole.
