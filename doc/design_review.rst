@@ -448,8 +448,8 @@ segment's shadow-register rule that fixed C19.
        too, so it holds no update (Errors, commit and recovery; TCK updates
        of the host and capture segments).
      - ``test_design_review``: ``test_hunt_meets_mask_alias``,
-       ``test_update_during_hunt_meets_alias``; ``test_scan_stress``: alias
-       faults in every seed
+       ``test_update_during_hunt_meets_alias``; ``test_scan_stress``:
+       ``test_scan_stress_alias`` and the alias faults of the random seeds
    * - C18
      - A PATTERN header loses one bit and the hunt meets a payload word that
        reads as a STATUS header of 3,000 words with a good CRC-8. The head
