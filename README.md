@@ -173,10 +173,10 @@ been laid out.
 | `fr_bira` (group 1) | 7,154 / 8,463 | 61 / 811 | 26 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
-small memory list (45,538 cells) and run it in Icarus with the ASAP7 cell models: started from X,
+small memory list (46,329 cells) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
-the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed in their last run, on the RTL of
-this revision. The routed netlists are not simulated.
+the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed on the RTL of this revision (388 s
+for the two with two jobs). The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
 repository: 64 chains of 16 scan cells and 1,803 two-input gates (10,486 stuck-at faults). The test
