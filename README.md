@@ -152,14 +152,12 @@ The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
 2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
 
-`make pnr` laid out eight units, each from its `make synth` netlist, one flow config and one SDC
+`make pnr` laid out all nine units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
 and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-`fr_cap`, `fr_node`, `fr_fuse`, `fr_tap` and `fr_bira` were laid out on the RTL of this revision,
-`fr_coll`, `fr_grp` and `fr_mbist` on earlier revisions with the same RTL. The `fr_host` flow of
-this revision was still in detailed routing when these figures were taken, so `fr_host` has not
-been laid out.
+`fr_host`, `fr_cap`, `fr_node`, `fr_fuse`, `fr_tap` and `fr_bira` were laid out on the RTL of this
+revision, `fr_coll`, `fr_grp` and `fr_mbist` on earlier revisions with the same RTL.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
@@ -170,6 +168,7 @@ been laid out.
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
 | `fr_tap` | 5,371 / 7,335 | 997 / 1,214 | 31 / 21 |
+| `fr_host` | 5,954 / 7,215 | 175 / 771 | 24 / 31 |
 | `fr_bira` (group 1) | 7,154 / 8,463 | 61 / 811 | 26 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
@@ -238,8 +237,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - CI with 2 jobs was not timed on this revision. The test items alone sum to 6,855 s in the 8-job
   run, so the 100-minute bound with 2 jobs is not confirmed for it.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
-- `fr_host` has not been laid out: its flow of this revision was still in detailed routing when
-  the layout figures were taken.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
 - The default-memory-list regression (`make regression`) has not been timed as a whole.
