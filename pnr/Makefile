@@ -13,7 +13,9 @@ NUM_CORES ?= 2
 # configuration. fr_node carries its fr_dcmp and fr_cmpt.
 UNITS := fr_coll fr_grp fr_cap fr_node fr_mbist fr_fuse fr_tap fr_host fr_bira
 
-FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+# The flow's makefile finds some of a step's outputs only once the step has run, so it runs
+# serially even when make pnr is given -j; NUM_CORES sets its threads.
+FLOW := $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
   WORK_HOME=$(FR_PNR_DIR)/flow NUM_CORES=$(NUM_CORES)
 
 PYTHON ?= python3
