@@ -3,13 +3,15 @@ import copy
 import math
 import random
 
+import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+import fr_tap_stress_mem as memory
 from fr_jtag import FrJtag
-from fr_pads import CLK_PS, SCAN_MEM_LIST, ScanBench, to_int
+from fr_pads import CLK_PS, NUM_DOMAINS, SCAN_MEM_LIST, ScanBench, to_int
 from fr_scan_stimulus import random_configs, x_free_masks
-from model.fr_scan_model import CLEAR, FLAG_DISCARD, STATUS, crc8, packet
+from model.fr_scan_model import CLEAR, FLAG_CAPTURE, FLAG_DISCARD, STATUS, crc8, packet
 
 # TAP
 
@@ -116,31 +118,7 @@ class GapTooShort(Exception):
         self.needed = needed
 
 
-# March programs that cannot fail on fault-free memories: one background kind, a write first, and every
-# read expecting the last data written
-
-def program_safe(store):
-    kind = None
-    written = None
-    for address in range(16):
-        word = store[address]
-        if word >> 15 & 1:
-            return False
-        if kind is None:
-            kind = word >> 12 & 3
-        elif word >> 12 & 3 != kind:
-            return False
-        for op in range((word & 3) + 1):
-            read, inverted = word >> (2 + 2 * op) & 1, word >> (3 + 2 * op) & 1
-            if read:
-                if written is None or inverted != written:
-                    return False
-            else:
-                written = inverted
-        if word >> 14 & 1:
-            break
-    return True
-
+# March programs
 
 def program_operations(store):
     total = 0
@@ -173,18 +151,24 @@ def random_program(rng, elements, long_run=False):
 # clk side state: a dict, copied on every change, so that worlds share nothing
 
 STATE_KEYS = ("reset_view", "upd", "delivered", "seen_reset", "repair_done", "mb_busy", "mb_done", "mb_refused",
-              "ins_addr", "bg_index", "store", "background", "status", "status_alt", "mem_sel", "pulse", "sense",
+              "ins_addr", "bg_index", "store", "background", "status", "mem_sel", "pulse", "sense",
               "fuse_busy", "full", "prog_err", "fuse_refused", "cap_fields", "cap_pending", "host_pending",
-              "counters", "configured", "resync")
+              "counters", "configured", "resync", "repairs", "changed", "flags", "array", "mem_fail", "mb_fail",
+              "run_next", "stage", "prog_next", "image_busy", "cap_busy", "cap_timeout", "cap_dead", "cap_held",
+              "cap_clear_wait", "runs")
 
 
-def reset_state():
+def reset_state(array=0, runs=0):
     return {
         "reset_view": True, "upd": 0, "delivered": 0, "seen_reset": 1, "repair_done": 0, "mb_busy": 0, "mb_done": 0,
         "mb_refused": 0, "ins_addr": 0, "bg_index": 0, "store": (0,) * 16, "background": (0,) * 5,
-        "status": (0,) * NUM_MEMS, "status_alt": None, "mem_sel": 0, "pulse": PULSE_RESET, "sense": SENSE_RESET,
+        "status": (0,) * NUM_MEMS, "mem_sel": 0, "pulse": PULSE_RESET, "sense": SENSE_RESET,
         "fuse_busy": 1, "full": 0, "prog_err": 0, "fuse_refused": 0, "cap_fields": CAP_RESET, "cap_pending": None,
         "host_pending": None, "counters": (0,) * 6, "configured": False, "resync": False,
+        "repairs": (0,) * NUM_MEMS, "changed": (0,) * NUM_MEMS, "flags": (0,) * NUM_MEMS, "array": array,
+        "mem_fail": (0,) * NUM_MEMS, "mb_fail": 0, "run_next": None, "stage": 0, "prog_next": None,
+        "image_busy": True, "cap_busy": 0, "cap_timeout": 0, "cap_dead": 0, "cap_held": 0, "cap_clear_wait": 0,
+        "runs": runs,
     }
 
 
@@ -221,17 +205,74 @@ def reset_view(seg):
     return 0
 
 
-def view(state, seg, traffic):
+def image_view(s, seg):
+    """(value, unknown) of the image fields that a read of seg shows. A reload rebuilds the image record by
+    record and a programming pass clears changed bits one memory at a time, so those bits are open then."""
+    value = unknown = 0
+    busy = s["image_busy"]
+    programming = s["prog_next"] is not None
+    if seg == BIRA:
+        for m in range(NUM_MEMS):
+            value |= s["status"][m] << (4 + 2 * m)
+        if busy:
+            unknown |= ((1 << (2 * NUM_MEMS)) - 1) << 4
+        m = s["mem_sel"]
+        if m < NUM_MEMS:
+            value |= s["repairs"][m] << 36 | s["changed"][m] << 80 | s["flags"][m] << 81
+            if busy:
+                unknown |= ((1 << 44) - 1) << 36 | 3 << 80
+            elif programming and m in s["prog_next"][2]:
+                unknown |= 1 << 80
+    elif seg == FUSE:
+        value |= memory.used_slots(s["array"]) << 19
+        for m in range(NUM_MEMS):
+            value |= s["flags"][m] << (25 + m)
+        if busy:
+            unknown |= ((1 << 6) - 1) << 19 | ((1 << NUM_MEMS) - 1) << 25
+        if programming:
+            unknown |= ((1 << 6) - 1) << 19
+            if s["prog_next"][1]:
+                unknown |= 1 << 15
+    elif seg == TOP:
+        value |= int(any(status == memory.mm.UNREPAIRABLE for status in s["status"])) << 13
+        value |= int(any(s["flags"])) << 16
+        if busy:
+            unknown |= 1 << 13 | 1 << 16
+    return value, unknown
+
+
+def run_fail_unknown(s):
+    """MEM_FAIL bits rise as fails arrive, so before the step end a memory that will fail may read either."""
+    if not s["mb_busy"] or s["stage"] or s["run_next"] is None:
+        return 0
+    return sum(bit << m for m, bit in enumerate(s["run_next"][3]))
+
+
+def fail_open(s):
+    """The specification fixes FAIL at the end of a run only, so while a failing run lasts it may read
+    either."""
+    return bool(s["mb_busy"] and s["run_next"] is not None and any(s["run_next"][3]))
+
+
+def view(state, seg, traffic, capture_traffic=False):
     """(value, unknown bits) that a Capture-DR of the segment reads in this state."""
     if state["reset_view"]:
         return reset_view(seg), 0
     s = state
     unknown = 0
     pending = int(s["host_pending"] is not None or s["cap_pending"] is not None)
+    cap_fault = int(bool(s["cap_timeout"] or s["cap_dead"]))
     if seg == TOP:
         value = (s["upd"] & 15) << 4 | s["seen_reset"] << 8 | s["repair_done"] << 9 | s["mb_busy"] << 10 \
-            | s["mb_done"] << 11 | s["full"] << 14 | s["prog_err"] << 15 | int(not s["configured"]) << 19 \
+            | s["mb_done"] << 11 | s["mb_fail"] << 12 | s["full"] << 14 | s["prog_err"] << 15 \
+            | cap_fault << 18 | int(not s["configured"]) << 19 \
             | int(s["resync"]) << 20 | (s["mb_refused"] | s["fuse_refused"]) << 21 | pending << 22
+        extra, unknown = image_view(s, TOP)
+        value |= extra
+        if fail_open(s):
+            unknown |= 1 << 12
+        if s["prog_next"] is not None and s["prog_next"][1]:
+            unknown |= 1 << 14
         if traffic:
             unknown |= 1 << 19 | 1 << 20
         return value, unknown
@@ -240,22 +281,29 @@ def view(state, seg, traffic):
         value |= int(s["host_pending"] is not None) << 56 | int(not s["configured"]) << 57 | int(s["resync"]) << 58
         if traffic:
             unknown |= ((1 << 48) - 1) << 8 | 1 << 57 | 1 << 58
+        if capture_traffic:
+            unknown |= 1 << 59
         return value, unknown
     if seg == CAP:
-        return write_fields(s, CAP) | int(s["cap_pending"] is not None) << 61, 0
-    if seg == MBIST:
-        value = write_fields(s, MBIST) | s["mb_busy"] << 62 | s["mb_done"] << 63 | s["mb_refused"] << 65
+        value = write_fields(s, CAP) | s["cap_dead"] << 56 | s["cap_timeout"] << 60 \
+            | int(s["cap_pending"] is not None) << 61 | s["cap_busy"] << 62
         return value, 0
-    if seg == BIRA:
-        value = s["mem_sel"]
+    if seg == MBIST:
+        value = write_fields(s, MBIST) | s["mb_busy"] << 62 | s["mb_done"] << 63 | s["mb_fail"] << 64 \
+            | s["mb_refused"] << 65
         for m in range(NUM_MEMS):
-            value |= s["status"][m] << (4 + 2 * m)
-            if s["status_alt"] is not None:
-                unknown |= (s["status"][m] ^ s["status_alt"][m]) << (4 + 2 * m)
+            value |= s["mem_fail"][m] << (70 + m)
+        unknown = run_fail_unknown(s) << 70
+        if fail_open(s):
+            unknown |= 1 << 64
         return value, unknown
+    if seg == BIRA:
+        value, unknown = image_view(s, BIRA)
+        return value | write_fields(s, BIRA), unknown
     value = write_fields(s, FUSE) | s["fuse_busy"] << 14 | s["full"] << 15 | s["prog_err"] << 16 \
         | s["fuse_refused"] << 17 | s["repair_done"] << 18
-    return value, unknown
+    extra, unknown = image_view(s, FUSE)
+    return value | extra, unknown
 
 
 class World:
@@ -282,7 +330,8 @@ class World:
 
 def deliver(world, seg, value, context):
     """The world after one segment update reaches the clk side. context holds the stress's flags: a packet
-    cut on the pads (in_flight) and updates that must not wait behind traffic (forbid_deferred)."""
+    cut on the pads (in_flight), updates that must not wait behind traffic (forbid_deferred) and the
+    memories' stuck-at cells (faults)."""
     in_flight = context.in_flight
     s = dict(world.state)
     chains = dict(world.chains)
@@ -326,11 +375,19 @@ def deliver(world, seg, value, context):
                     background[index] = bits(value, 30, 16 if index == 4 else 32)
                     s["background"] = tuple(background)
                 if start:
-                    if not program_safe(s["store"]):
-                        raise PlanRejected(f"START of an unsafe program {[hex(w) for w in s['store']]}")
-                    s["mb_busy"], s["mb_done"] = 1, 0
-                    s["status_alt"] = (1,) * NUM_MEMS
-                    chains["run"] = ("run_end",)
+                    if not memory.program_reads_written(s["store"]):
+                        raise PlanRejected(f"START of a program that reads unwritten data "
+                                           f"{[hex(w) for w in s['store']]}")
+                    result = memory.run_result(s["store"], s["background"], s["repairs"], s["changed"],
+                                               context.faults)
+                    if s["prog_next"] is not None and result[1] != s["repairs"]:
+                        # a repair that lands while the pass builds its records may or may not be in them
+                        raise PlanRejected("START with a new repair during a programming pass")
+                    s["mb_busy"], s["mb_done"], s["mb_fail"], s["stage"] = 1, 0, 0, 0
+                    s["mem_fail"] = (0,) * NUM_MEMS
+                    s["run_next"] = result
+                    s["runs"] += 1
+                    chains["run"] = ("step_end", "run_end")
     elif seg == BIRA:
         s["mem_sel"] = value & 15
     elif seg == FUSE:
@@ -342,15 +399,24 @@ def deliver(world, seg, value, context):
             else:
                 s["fuse_refused"] = 0
                 s["pulse"], s["sense"] = pulse, sense
+                events = ()
                 if program:
                     s["full"], s["prog_err"] = 0, 0
+                    s["prog_next"] = memory.program_result(s["array"], s["repairs"], s["changed"])
+                    if s["prog_next"][2] and not s["prog_next"][1] and pulse not in memory.PULSE_BURNS:
+                        raise PlanRejected(f"PROGRAM with a pulse of {pulse} cycles, which the OTP model does not "
+                                           f"burn")
+                    s["fuse_busy"] = 1
+                    events += ("program_end",)
                 if reload:
                     s["fuse_busy"], s["repair_done"] = 1, 0
-                    s["status_alt"] = (0,) * NUM_MEMS
-                    chains["fuse"] = ("reload_end",)
-                elif program:
-                    s["fuse_busy"] = 1
-                    chains["fuse"] = ("program_end",)
+                    if events:
+                        events += ("reload_start", "reload_end")
+                    else:
+                        s["image_busy"] = True
+                        events = ("reload_end",)
+                if events:
+                    chains["fuse"] = events
     return World(s, world.queue[1:], chains, world.captured)
 
 
@@ -363,32 +429,68 @@ def unit_event(world, name):
         chains[name] = rest
     else:
         del chains[name]
-    if event == "run_end":
-        s["mb_busy"], s["mb_done"] = 0, 1
-        s["status"], s["status_alt"] = (1,) * NUM_MEMS, None
-    elif event == "reload_end":
+    kind = event[0] if isinstance(event, tuple) else event
+    if kind == "step_end":
+        s["status"], s["repairs"], s["changed"], s["mem_fail"] = s["run_next"]
+        s["stage"] = 1
+    elif kind == "run_end":
+        s["mb_busy"], s["mb_done"], s["stage"] = 0, 1, 0
+        s["mb_fail"] = int(any(s["mem_fail"]))
+        s["run_next"] = None
+    elif kind == "reload_start":
+        s["image_busy"] = True
+    elif kind == "reload_end":
         s["fuse_busy"], s["repair_done"] = 0, 1
-        s["status"], s["status_alt"] = (0,) * NUM_MEMS, None
-    elif event == "program_end":
-        s["fuse_busy"] = 0
-    elif event == "host_apply":
+        s["repairs"], s["flags"] = memory.reload_result(s["array"])
+        s["changed"], s["status"] = (0,) * NUM_MEMS, (0,) * NUM_MEMS
+        s["image_busy"] = False
+    elif kind == "program_end":
+        array, full, members = s["prog_next"]
+        s["array"], s["full"] = array, full
+        if not full:
+            s["changed"] = tuple(0 if m in members else bit for m, bit in enumerate(s["changed"]))
+        s["prog_next"] = None
+        if "reload_end" not in rest:
+            s["fuse_busy"] = 0
+    elif kind == "host_apply":
         actions = s["host_pending"]
         if actions & 1:
             s["counters"] = (0,) * 6
         if actions & 2:
             s["configured"] = False
         s["host_pending"] = None
-    elif event == "cap_apply":
+    elif kind == "cap_apply":
         s["cap_fields"] = s["cap_pending"] & CAP_FIELD_MASK
+        if s["cap_pending"] >> CAP_CLEAR & 1:
+            # a dead domain whose request is still held comes back once its handshake has finished
+            s["cap_timeout"] = 0
+            s["cap_clear_wait"] = s["cap_dead"] & s["cap_held"]
+            s["cap_dead"] &= s["cap_held"]
         s["cap_pending"] = None
-    elif event == "snapshot":
+    elif kind == "snapshot":
         s["reset_view"] = False
+    elif kind == "head":
+        s["counters"], s["configured"], s["resync"] = event[1:]
+    elif kind == "cap_start":
+        s["cap_busy"] = 1
+    elif kind == "cap_timeout":
+        s["cap_timeout"] = 1
+    elif kind == "cap_dead":
+        s["cap_dead"] |= event[1]
+        s["cap_held"] |= event[1]
+    elif kind == "cap_release":
+        s["cap_busy"] = 0
+    elif kind == "cap_handshake_done":
+        s["cap_held"] &= ~event[1]
+        s["cap_dead"] &= ~(event[1] & s["cap_clear_wait"])
+        s["cap_clear_wait"] &= ~event[1]
     return World(s, world.queue, chains, world.captured)
 
 
-def clk_reset_world(queue, captured=None):
-    """The clk side just after rst_n falls; a scan in progress keeps what its Capture-DR took."""
-    return World(reset_state(), queue, {"snap": ("snapshot",), "fuse": ("reload_end",)}, captured)
+def clk_reset_world(queue, captured=None, array=0, runs=0):
+    """The clk side just after rst_n falls; a scan in progress keeps what its Capture-DR took. The fuse array
+    keeps what was burned."""
+    return World(reset_state(array, runs), queue, {"snap": ("snapshot",), "fuse": ("reload_end",)}, captured)
 
 
 class TapModel:
@@ -403,9 +505,12 @@ class TapModel:
         self.trst_low = False
         self.rst_low = False
         self.traffic = False
+        self.capture_traffic = False
+        self.burst = False
         self.in_flight = False
         self.forbid_deferred = False
         self.allow_meet = False
+        self.faults = memory.freeze([{}] * NUM_MEMS)
         self.worlds = [clk_reset_world(())]
         self.gap = 0
         self.gap_needed = 0
@@ -416,6 +521,8 @@ class TapModel:
         self.failures = []
         self.trace = []
         self.seen = {}
+        self.values = {}
+        self.burst_start = None
         self._scan = None
 
     # world set
@@ -479,6 +586,22 @@ class TapModel:
             world.state = state
         self.worlds = self._unique(self.worlds)
 
+    def begin_burst(self, start, trajectory):
+        """The head passes through trajectory, in order, while the burst runs."""
+        self.burst = True
+        self.burst_start = start
+        events = tuple(("head",) + state for state in trajectory)
+        if events:
+            for world in self.worlds:
+                world.chains["head"] = events
+            self.worlds = self._unique(self.worlds)
+
+    def add_events(self, name, events):
+        """Unit events that the stress set off, in order, after any still to come on the same chain."""
+        for world in self.worlds:
+            world.chains[name] = world.chains.get(name, ()) + tuple(events)
+        self.worlds = self._unique(self.worlds)
+
     def release_in_flight(self):
         self.in_flight = False
         for world in self.worlds:
@@ -519,11 +642,17 @@ class TapModel:
         for world in self.reachable():
             # updates delivered before the fall are wiped with the clk side, the one in flight is lost,
             # and the rest cross after the reset
+            if world.state["prog_next"] is not None:
+                raise PlanRejected("rst_n during a programming pass, which leaves the burned bits unknown")
             for start in range(len(world.queue) + 1):
-                worlds.append(clk_reset_world(world.queue[start:], world.captured))
+                worlds.append(clk_reset_world(world.queue[start:], world.captured, world.state["array"],
+                                              world.state["runs"]))
         self.rst_low = True
         self.in_flight = False
         self.paced = False
+        if self.burst:
+            # the pads drop their queue, so the head state after the reset is taken from the pads' model
+            self.traffic = True
         self.worlds = self._unique(worlds)
         self.gap = 0
 
@@ -614,13 +743,13 @@ class TapModel:
     def _captures(self, world):
         s = world.state
         if self.ir == IR_SNAPSHOT:
-            return view(s, TOP, self.traffic)
+            return view(s, TOP, self.traffic, self.capture_traffic)
         layout, _ = self.chain_layout(self.open)
         value = unknown = 0
         for seg in range(NUM_SEGS):
             value |= (self.open >> seg & 1) << layout[("sib", seg)]
             if ("seg", seg) in layout:
-                seg_value, seg_unknown = view(s, seg, self.traffic)
+                seg_value, seg_unknown = view(s, seg, self.traffic, self.capture_traffic)
                 value |= seg_value << layout[("seg", seg)]
                 unknown |= seg_unknown << layout[("seg", seg)]
         return value, unknown
@@ -686,6 +815,46 @@ class TapModel:
             self.seen["fuse read while a run may last"] = self.seen.get("fuse read while a run may last", 0) + 1
         if len(self.worlds) > 1:
             self.seen["reads left open between histories"] = self.seen.get("reads left open between histories", 0) + 1
+        if scan["seen_mask"].bit_length() >= scan["length"]:
+            self._note_values(opened)
+
+    def _note_values(self, opened):
+        """Record the values that a whole read pinned down in every history left."""
+        states = [world.state for world in self.worlds]
+        if any(state["reset_view"] for state in states):
+            return
+
+        def pinned(name, get):
+            values = {get(state) for state in states}
+            if len(values) == 1:
+                self.values.setdefault(name, set()).add(values.pop())
+                return True
+            return False
+
+        def count(name):
+            self.seen[name] = self.seen.get(name, 0) + 1
+
+        if opened >> CAP & 1:
+            pinned("capture BUSY", lambda s: s["cap_busy"])
+            pinned("capture TIMEOUT", lambda s: s["cap_timeout"])
+            pinned("capture DEAD", lambda s: s["cap_dead"])
+        if opened >> TOP & 1:
+            pinned("top CAP_FAULT", lambda s: int(bool(s["cap_timeout"] or s["cap_dead"])))
+        if opened >> BIRA & 1 and not any(state["image_busy"] for state in states):
+            for m in range(NUM_MEMS):
+                pinned("BIRA STATUS", lambda s: s["status"][m])
+        if opened >> FUSE & 1 and not any(state["image_busy"] or state["prog_next"] for state in states):
+            pinned("fuse RECORDS", lambda s: memory.used_slots(s["array"]))
+        if opened >> FUSE & 1 and all(state["mb_busy"] and state["stage"] for state in states):
+            count("read in the chain shift at a step end, fuse segment open")
+        if self.burst and not self.traffic and opened & (1 << TOP | 1 << HOST):
+            during = [world for world in self.worlds if "head" in world.chains]
+            if during:
+                count("head state read while a burst runs")
+                if len(during) == len(self.worlds) and all(
+                        (w.state["counters"], w.state["configured"], w.state["resync"]) != self.burst_start
+                        for w in during):
+                    count("head state read mid-burst after a change")
 
     def _explain(self, scan):
         best = min(self.worlds, key=lambda w: bin((w.captured[0] ^ scan["seen"]) & scan["seen_mask"]
@@ -886,6 +1055,11 @@ class TapStress:
         self.stats = {}
         self.problems = []
         self.history = []
+        self.faults = [{} for _ in range(NUM_MEMS)]
+        self.fuses_burned = 0
+        self.chain_rises = []
+        self.runs_tallied = 0
+        self.run_results = {name: 0 for name in memory.mm.STATUS_NAMES.values()}
 
     def count(self, name):
         self.stats[name] = self.stats.get(name, 0) + 1
@@ -909,6 +1083,7 @@ class TapStress:
         self.dut.trst_n.value = 1
         self.model.trst_rise()
         self.start_state = TLR
+        cocotb.start_soon(self.watch_chain())
         await self.run_cycles(idle_cycles(4, TLR))
         self.start_state = self.model.tap
         await self.wait_settled()
@@ -1022,20 +1197,31 @@ class TapStress:
         longest = STATUS_LAG
         for world in self.model.worlds:
             for chain in world.chains.values():
-                longest = max(longest, self.event_bound(world.state, chain[0]))
+                longest = max(longest, sum(self.event_bound(world.state, event) for event in chain))
         await self.idle(longest + 16)
         self.model.settle()
 
     def event_bound(self, state, event):
         """Generous TCK cycles for a unit event, from the operations it takes."""
-        if event == "run_end":
+        event = event[0] if isinstance(event, tuple) else event
+        if event in ("head", "cap_timeout", "cap_dead", "cap_handshake_done", "reload_start"):
+            return 0
+        if event == "step_end":
             cycles = program_operations(state["store"]) * MEM_ROWS * MEM_COLS + 1000
+        elif event == "cap_release":
+            fields = state["cap_fields"]
+            cycles = 2 * max(1, bits(fields, 0, 8)) + max(1, bits(fields, 8, 8)) + bits(fields, 16, 12) \
+                + bits(fields, 28, 12) + 400
         elif event == "reload_end":
             cycles = FUSE_WORDS * (max(2, state["sense"]) + RELOAD_WORD_CYCLES) \
                 + RELOAD_SLOT_CYCLES * (NUM_MEMS + 2) + REPAIR_BITS_MAX * NUM_MEMS + 10
             return math.ceil(cycles * CLK_NS / TCK_NS) + STATUS_LAG + 1
         elif event == "program_end":
-            cycles = 128 * (max(2, state["sense"]) + 45) + 2000
+            burns = 0
+            if state["prog_next"] is not None:
+                burns = bin(state["prog_next"][0] ^ state["array"]).count("1")
+            cycles = burns * (max(2, state["sense"]) + state["pulse"] + 16) \
+                + 128 * (max(2, state["sense"]) + 45) + 2000
         else:
             cycles = 1000
         return int(cycles * CLK_NS / TCK_NS * 1.5) + STATUS_LAG
@@ -1081,6 +1267,8 @@ class TapStress:
             if rng.random() < 0.5:
                 value = put(value, 10, 4, rng.getrandbits(4))
             value |= int(rng.random() < 0.15) | int(rng.random() < 0.15) << 1
+            if value & 1 and any(state["changed"]) and bits(value, 2, 8) not in memory.PULSE_BURNS:
+                value = put(value, 2, 8, rng.choice(memory.PULSE_BURNS))
         return value
 
     def segnet_vector(self, writes, next_open):
@@ -1302,7 +1490,9 @@ class TapStress:
         bench.check_timing()
         await self.wait_settled()
         model = bench.model
+        bench.gaps = 0.0
         self.model.traffic = False
+        self.model.burst = False
         self.model.set_host(model.counters, model.configured, model.resync)
 
     async def sync_scan_model(self):
@@ -1324,7 +1514,7 @@ class TapStress:
         bench = self.bench
         model = bench.model
         words = []
-        for _ in range(rng.randint(1, 5)):
+        for _ in range(rng.randint(1, 5) if rng.random() < 0.5 else rng.randint(6, 14)):
             draw = rng.random()
             if draw < 0.2 or not model.configured and draw < 0.45:
                 configs = random_configs(rng, bench.num_nodes, shifts=rng.randint(1, 20), warmup=rng.randint(0, 3),
@@ -1348,17 +1538,34 @@ class TapStress:
         return words
 
     async def op_traffic(self):
-        """Packets on the pads while the TAP runs scans that update no host or capture field, and now and
-        then rst_n in the middle."""
+        """Packets on the pads, errored ones among them, while the TAP runs scans that update no host or
+        capture field, and now and then rst_n in the middle. The pads' gaps stretch the burst over several
+        scans, and every read of the head state must show one of the states the pads' model passes through,
+        never going back."""
         rng = self.rng
+        bench = self.bench
         await self.wait_settled()
         await self.sync_scan_model()
-        self.model.traffic = True
+        model = bench.model
+        start = (tuple(model.counters), model.configured, model.resync)
         self.model.forbid_deferred = True
+        scratch = copy.deepcopy(model)
         words = self.random_packets()
-        self.bench.submit(words, model=False)
+        trajectory = self.head_trajectory_from(scratch, words)
+        final = (tuple(model.counters), model.configured, model.resync)
+        if (trajectory[-1] if trajectory else start) != final:
+            raise TestbenchError(f"word by word the pads' model ends in {trajectory[-1:]}, whole in {final}")
+        watched = 1 << TOP | 1 << HOST
+        if self.model.open != watched and rng.random() < 0.8:
+            await self.segnet_scan(writes={}, next_open=watched, exact=True)
+        self.model.begin_burst(start, trajectory)
+        bench.gaps = rng.choice([0.0, 0.9, 0.97, 0.98])
+        bench.submit(words, model=False)
         self.count("traffic burst")
-        for _ in range(rng.randint(1, 3)):
+        if len(set(trajectory)) > 1:
+            self.count("traffic burst that moves the head state more than once")
+        before = self.model.seen.get("head state read while a burst runs", 0)
+        for _ in range(rng.randint(2, 4)):
             if rng.random() < 0.3:
                 cycles = self.ir_cycles(IR_SEGNET) if self.model.ir != IR_SEGNET else []
                 state = self.any_world().state
@@ -1371,12 +1578,27 @@ class TapStress:
                 if events and await self.perform(cycles, events):
                     self.count("rst_n in traffic")
                     break
-            elif rng.random() < 0.5:
-                await self.segnet_scan(writes={})
+            elif rng.random() < 0.8:
+                # the head state is in the top and host segments
+                await self.segnet_scan(writes={}, next_open=self.model.open | rng.choice([1 << HOST, 1 << TOP, 0]),
+                                       select_ir=False)
             else:
                 await self.op_instruction()
+        if self.model.seen.get("head state read while a burst runs", 0) > before:
+            self.count("burst with the head state compared while it runs")
         self.model.forbid_deferred = False
         await self.quiet_pads()
+
+    def head_trajectory_from(self, scratch, words):
+        states = []
+        last = (tuple(scratch.counters), scratch.configured, scratch.resync)
+        for word in words:
+            scratch.feed([word])
+            state = (tuple(scratch.counters), scratch.configured, scratch.resync)
+            if state != last:
+                states.append(state)
+                last = state
+        return states
 
     async def op_deferred(self):
         """A packet cut on the pads holds host and capture updates: PENDING reads 1 until the rest of the
@@ -1461,7 +1683,7 @@ class TapStress:
             if not await self.segnet_scan(writes=writes, next_open=self.model.open | 1 << MBIST, exact=True):
                 return
         await self.wait_settled()
-        if not program_safe(self.model.common("store")):
+        if not memory.program_reads_written(self.model.common("store")):
             return
         state = self.any_world().state
         writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
@@ -1504,7 +1726,7 @@ class TapStress:
         if rng.random() < 0.5:
             await self.op_snapshot()
         if self.model.open >> MBIST & 1 and rng.random() < 0.5 and all(
-                program_safe(world.state["store"]) for world in self.model.worlds):
+                memory.program_reads_written(world.state["store"]) for world in self.model.worlds):
             # START before repair-done is refused, and runs if the reload has ended first
             state = self.any_world().state
             writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
@@ -1516,6 +1738,304 @@ class TapStress:
                 await self.segnet_scan(next_open=self.model.open | rng.choice([1 << MBIST, 1 << FUSE, 0]))
             else:
                 await self.op_instruction()
+
+    # memories, fuses and the repair chain
+
+    def ram_array(self, m):
+        return self.dut.g_top.u_dut.g_mem[m].u_coll.u_ram.u_array
+
+    def set_faults(self, faults):
+        """Stuck-at cells into the RAM models and the register model, while no run can start."""
+        for m, cells in enumerate(faults):
+            array = self.ram_array(m)
+            enable = values = 0
+            for slot, ((prow, col, pbit), value) in enumerate(sorted(cells.items())):
+                array.fault_addr[slot].value = prow * memory.MEMS[m].cols + col
+                array.fault_bit[slot].value = pbit
+                enable |= 1 << slot
+                values |= value << slot
+            array.fault_value.value = values
+            array.fault_enable.value = enable
+        self.faults = [dict(cells) for cells in faults]
+        self.model.faults = memory.freeze(self.faults)
+
+    async def watch_chain(self):
+        """Times of every rise of the repair-chain shift, which the chain-shift reads aim at."""
+        shift = self.dut.g_top.u_dut.rc_shift
+        while True:
+            await RisingEdge(shift)
+            self.chain_rises.append(get_sim_time("ps"))
+
+    def idle_world(self):
+        """A world of the settled model in which no run, reload or pass can start unseen, or None."""
+        if any(world.queue or world.chains for world in self.model.worlds):
+            return None
+        state = self.any_world().state
+        if state["mb_busy"] or state["fuse_busy"] or not state["repair_done"]:
+            return None
+        return state
+
+    async def op_faults(self):
+        """New stuck-at cells in some memories, placed through their current repairs."""
+        await self.wait_settled()
+        if self.idle_world() is None:
+            return
+        repairs = {world.state["repairs"] for world in self.model.worlds}
+        if len(repairs) != 1:
+            return
+        self.set_faults(memory.new_faults(self.rng, self.faults, repairs.pop(), unrepairable=self.rng.random() < 0.4))
+        self.count("stuck-at cells added")
+
+    async def load_program(self, words):
+        """Instruction writes for the words that differ from the store, one scan each."""
+        for address, word in enumerate(words):
+            state = self.any_world().state
+            if state["store"][address] == word:
+                continue
+            value = put(put(write_fields(state, MBIST), 6, 4, address), 10, 16, word) | 1 << MB_INS_WRITE
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[MBIST] = value
+            if not await self.segnet_scan(writes=writes, next_open=self.model.open | 1 << MBIST, exact=True):
+                return False
+        await self.wait_settled()
+        return True
+
+    def visible_change(self, state, result):
+        """A memory whose step end changes what the BIRA segment shows, the selected one first."""
+        status, repairs, changed, _ = result
+        for m in [state["mem_sel"]] + list(range(NUM_MEMS)):
+            if m < NUM_MEMS and (status[m], repairs[m], changed[m]) != (state["status"][m], state["repairs"][m],
+                                                                         state["changed"][m]):
+                return m
+        return None
+
+    async def op_chain_read(self):
+        """A March run whose step end changes the BIRA segment, and a read whose Capture-DR comes a few TCK
+        cycles after the repair chain starts to shift. A read that shows the new results with MBIST busy
+        was taken between the step end and the end of the run, where the fuse segment must not show
+        BUSY."""
+        rng = self.rng
+        await self.wait_settled()
+        if self.idle_world() is None:
+            return
+        # one element that writes and reads both values, so every stuck-at cell in reach fails
+        first = rng.getrandbits(1)
+        element = memory.mm.Instruction([(False, bool(first)), (True, bool(first)), (False, not first),
+                                         (True, not first)], down=bool(rng.getrandbits(1)),
+                                        col_fast=bool(rng.getrandbits(1)), background=rng.randrange(4), last=True)
+        words = [element.encode()]
+        if not await self.load_program(words):
+            return
+        state = self.idle_world()
+        if state is None or not memory.program_reads_written(state["store"]):
+            return
+        result = memory.run_result(state["store"], state["background"], state["repairs"], state["changed"],
+                                   self.model.faults)
+        for _ in range(3):
+            if self.visible_change(state, result) is not None:
+                break
+            self.set_faults(memory.new_faults(rng, self.faults, state["repairs"], unrepairable=rng.random() < 0.3))
+            result = memory.run_result(state["store"], state["background"], state["repairs"], state["changed"],
+                                       self.model.faults)
+        selected = self.visible_change(state, result)
+        if selected is None:
+            self.count("chain read without a visible step end")
+            return
+        wanted = 1 << TOP | 1 << BIRA | 1 << FUSE
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        if BIRA in writes:
+            writes[BIRA] = selected
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open | wanted | 1 << MBIST, exact=True):
+            return
+        if BIRA not in writes:
+            state = self.any_world().state
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[BIRA] = selected
+            if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+                return
+        await self.wait_settled()
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        writes[MBIST] = write_fields(state, MBIST) | 1 << MB_START
+        rises = len(self.chain_rises)
+        if not await self.segnet_scan(writes=writes, next_open=wanted, exact=True):
+            return
+        self.count("MBIST run aimed at")
+        limit = self.event_bound(state, "step_end") + 200
+        waited = 0
+        while len(self.chain_rises) == rises and waited < limit:
+            await self.idle(1)
+            waited += 1
+        if len(self.chain_rises) == rises:
+            self.problems.append(f"the repair chain never shifted within {limit} TCK cycles of START")
+            return
+        delay = rng.randint(1, 5)
+        before = self.model.seen.get("read in the chain shift at a step end, fuse segment open", 0)
+        if delay:
+            await self.idle(delay)
+        await self.segnet_scan(writes={}, next_open=wanted, select_ir=False, exact=True)
+        landed = self.model.seen.get("read in the chain shift at a step end, fuse segment open", 0) > before
+        self.count(f"chain read {delay} TCK after the shift rose: {'inside' if landed else 'outside'}")
+        await self.wait_settled()
+
+    async def op_program(self):
+        """PROGRAM of the changed repairs, sometimes with RELOAD, reads while it runs, then the OTP array and
+        its error counters against the memory model."""
+        rng = self.rng
+        await self.wait_settled()
+        state = self.idle_world()
+        if state is None:
+            return
+        if not any(state["changed"]) and rng.random() < 0.8:
+            # a run first, so that the pass has repairs to burn
+            await self.op_chain_read()
+            state = self.idle_world()
+            if state is None:
+                return
+        if not self.model.open >> FUSE & 1:
+            if not await self.segnet_scan(writes={}, next_open=self.model.open | 1 << FUSE, exact=True):
+                return
+            await self.wait_settled()
+            state = self.idle_world()
+            if state is None:
+                return
+        before = state["array"]
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        value = put(put(0, 2, 8, rng.choice(memory.PULSE_BURNS)), 10, 4, rng.randint(0, 5)) | 1
+        if rng.random() < 0.25:
+            value |= 2
+        writes[FUSE] = value
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            return
+        members = sum(state["changed"])
+        self.count("PROGRAM" + (" with RELOAD" if value & 2 else "") + (" of no repair" if not members else ""))
+        for _ in range(rng.randint(1, 3)):
+            await self.segnet_scan(writes={}, next_open=self.model.open | 1 << FUSE | rng.choice([0, 1 << BIRA]))
+        await self.wait_settled()
+        arrays = {world.state["array"] for world in self.model.worlds}
+        if len(arrays) != 1:
+            raise TestbenchError(f"{len(arrays)} fuse arrays after a PROGRAM")
+        expected = arrays.pop()
+        otp = self.dut.u_otp
+        seen = memory.mm.words_to_array([int(otp.fuse[w].value) for w in range(128)])
+        if seen != expected:
+            wrong = seen ^ expected
+            self.problems.append(f"OTP array after PROGRAM differs from the model in {bin(wrong).count('1')} "
+                                 f"bits, the first at array bit {(wrong & -wrong).bit_length() - 1}")
+        burned = bin(expected ^ before).count("1")
+        self.fuses_burned = bin(expected).count("1")
+        if burned:
+            self.count("PROGRAM that burned fuses")
+        errors = {name: int(getattr(otp, name).value) for name in ("err_repulse", "err_pulse_width", "err_both",
+                                                                    "err_addr_change", "err_no_idle",
+                                                                    "err_sense_width")}
+        if any(errors.values()):
+            self.problems.append(f"OTP model errors after PROGRAM: {errors}")
+        if int(otp.burn_count.value) != self.fuses_burned:
+            # every burn since time zero, PROGRAMs of the random scans included
+            self.problems.append(f"OTP model burned {int(otp.burn_count.value)} bits, the model's passes "
+                                 f"{self.fuses_burned}")
+
+    # captures
+
+    async def write_capture(self, value):
+        """One capture-segment update, applied at once because the pads are quiet."""
+        watched = 1 << TOP | 1 << HOST | 1 << CAP
+        state = self.any_world().state
+        if self.model.open & watched != watched:
+            if not await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True):
+                return False
+            state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        writes[CAP] = value
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            return False
+        await self.wait_settled()
+        return True
+
+    async def op_capture(self):
+        """Capture PATTERNs with a domain whose controller never acknowledges among the enabled ones: BUSY,
+        TIMEOUT, DEAD and CAP_FAULT read while the sequence runs and after, then the domain taken back by a
+        late acknowledge and a capture-segment CLEAR in either order."""
+        rng = self.rng
+        bench = self.bench
+        await self.wait_settled()
+        await self.sync_scan_model()
+        model = bench.model
+        if not model.configured or model.resync:
+            configs = random_configs(rng, bench.num_nodes, shifts=rng.randint(1, 20), warmup=rng.randint(0, 3),
+                                     enable=0.8)
+            words = model_feed(bench, model.config_packet(configs))
+            words += model_feed(bench, model.mask_packet(x_free_masks(model)))
+            bench.submit(words, model=False)
+            self.model.traffic = True
+            await self.quiet_pads()
+        # a domain with no core, so that its late pulses capture nothing
+        never = rng.randrange(bench.num_nodes, NUM_DOMAINS)
+        state = self.any_world().state
+        timeout, release = rng.randint(400, 1200), rng.randint(400, 1200)
+        enable = rng.getrandbits(NUM_DOMAINS) | 1 << never
+        pulses = [rng.randint(1, 4) for _ in range(NUM_DOMAINS)]
+        value = put(write_fields(state, CAP), 0, 8, rng.randint(1, 4))
+        value = put(value, 8, 8, rng.randint(1, 4))
+        value = put(put(value, 16, 12, timeout), 28, 12, release)
+        value = put(value, 40, 4, enable)
+        value = put(value, 44, 8, sum((p - 1) << (2 * d) for d, p in enumerate(pulses)))
+        if not await self.write_capture(value):
+            return
+        state = self.any_world().state
+        if state["cap_pending"] is not None or state["cap_fields"] != value & CAP_FIELD_MASK:
+            raise TestbenchError("capture fields not applied on quiet pads")
+        bench.clkctl(never).mode.value = 1
+        dead = state["cap_dead"]
+        model.domain_pulses = pulses
+        model.domain_captures = [bool(enable >> d & 1 and not dead >> d & 1) for d in range(NUM_DOMAINS)]
+        words = []
+        events = []
+        for number in range(rng.randint(1, 2)):
+            words += model_feed(bench, model.random_pattern(rng, FLAG_CAPTURE))
+            events.append(("cap_start",))
+            if not dead >> never & 1:
+                events += [("cap_timeout",), ("cap_dead", 1 << never)]
+                dead |= 1 << never
+                model.note_cap_fault()
+            events.append(("cap_release",))
+            words += model_feed(bench, model.random_pattern(rng))
+        words += model_feed(bench, packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)]))
+        self.model.add_events("capture", events)
+        self.model.capture_traffic = True
+        self.model.forbid_deferred = True
+        watched = 1 << CAP | 1 << TOP
+        if self.model.open != watched:
+            await self.segnet_scan(writes={}, next_open=watched, exact=True)
+        bench.submit(words, model=False)
+        self.count("capture PATTERNs with a domain that never acknowledges")
+        for _ in range(rng.randint(2, 4)):
+            await self.segnet_scan(writes={}, next_open=watched, select_ir=False, exact=True)
+        self.model.forbid_deferred = False
+        await self.quiet_pads()
+        self.model.capture_traffic = False
+        self.check_status_pins()
+        # take the domain back: the held request meets a late acknowledge, before or after a CLEAR
+        clear_first = rng.random() < 0.5
+        state = self.any_world().state
+        if clear_first and await self.write_capture(write_fields(state, CAP) | 1 << CAP_CLEAR):
+            self.count("capture CLEAR while a dead domain holds its request")
+            await self.segnet_scan(writes={}, next_open=self.model.open | 1 << CAP | 1 << TOP)
+        bench.clkctl(never).mode.value = 0
+        self.model.add_events("capture", [("cap_handshake_done", 1 << never)])
+        await self.wait_settled()
+        self.check_status_pins()
+        if not clear_first and rng.random() < 0.7:
+            state = self.any_world().state
+            if await self.write_capture(write_fields(state, CAP) | 1 << CAP_CLEAR):
+                self.count("capture CLEAR after the late acknowledge")
+        state = self.any_world().state
+        model.domain_captures = [bool(enable >> d & 1 and not state["cap_dead"] >> d & 1)
+                                 for d in range(NUM_DOMAINS)]
+        await self.segnet_scan(writes={}, next_open=self.model.open | 1 << CAP | 1 << TOP)
+        self.check_status_pins()
+
 
     async def op_queue_meet(self):
         """A scan that writes several segments, then at once Select-DR, Capture-DR, Exit1-DR and Update-DR
@@ -1565,15 +2085,28 @@ class TapStress:
         self.check_status_pins()
         self.count("full read")
 
+    def tally_runs(self):
+        """Memory results of the runs that ended since the last tally, when every history agrees on them."""
+        states = [world.state for world in self.model.worlds]
+        if len({(state["runs"], state["status"]) for state in states}) != 1 or states[0]["run_next"] is not None:
+            return
+        if states[0]["runs"] > self.runs_tallied:
+            self.runs_tallied = states[0]["runs"]
+            for status in states[0]["status"]:
+                self.run_results[memory.mm.STATUS_NAMES[status]] += 1
+
     def check_status_pins(self):
         dut = self.dut
-        for name, key in (("sts_repair_done", "repair_done"), ("sts_mbist_busy", "mb_busy")):
-            values = {world.state[key] for world in self.model.worlds}
+        pins = (("sts_repair_done", lambda s: s["repair_done"]), ("sts_mbist_busy", lambda s: s["mb_busy"]),
+                ("sts_mbist_fail", lambda s: s["mb_fail"]),
+                ("sts_cap_fault", lambda s: int(bool(s["cap_timeout"] or s["cap_dead"]))))
+        for name, get in pins:
+            values = {get(world.state) for world in self.model.worlds}
             seen = to_int(getattr(dut, name))
             if seen not in values:
                 self.problems.append(f"{name} {seen}, model {values}")
-        if to_int(dut.sts_mbist_fail) != 0 or to_int(dut.sts_cap_fault) != 0 or to_int(dut.sts_scan_fail) != 0:
-            self.problems.append("a status pin reads 1 with no failing memory, capture fault or scan fail")
+        if to_int(dut.sts_scan_fail) != 0:
+            self.problems.append("sts_scan_fail reads 1 with no failing compare")
 
     async def run(self):
         await self.start()
@@ -1583,16 +2116,26 @@ class TapStress:
             (self.op_clk_reset, 6), (self.op_traffic, 6), (self.op_deferred, 6), (self.op_mbist_run, 8),
             (self.op_reload, 4), (self.op_check, 6), (self.op_queue_meet, 5),
         ]
+        operations += [(self.op_faults, 2), (self.op_capture, 1), (self.op_chain_read, 2), (self.op_program, 2)]
+        # every seed runs the memory, capture and burst cases at least this often
+        forced = {2: self.op_faults, 6: self.op_traffic, 9: self.op_capture, 13: self.op_chain_read,
+                  18: self.op_program, 22: self.op_traffic, 24: self.op_chain_read, 27: self.op_faults,
+                  30: self.op_capture, 33: self.op_chain_read, 36: self.op_program, 40: self.op_traffic}
         weights = [w for _, w in operations]
         for number in range(self.operations):
-            operation = rng.choices([o for o, _ in operations], weights)[0]
+            operation = forced.get(number) or rng.choices([o for o, _ in operations], weights)[0]
             await operation()
+            self.tally_runs()
             if self.problems:
                 break
         await self.op_check()
+        self.tally_runs()
+        self.fuses_burned = bin(self.any_world().state["array"]).count("1")
+        values = {name: sorted(found) for name, found in sorted(self.model.values.items())}
         self.log.info(f"seed {self.seed}: {self.model.cycle} TCK cycles, {self.model.updates_sent} segment updates, "
                       f"resets {self.model.reset_counts}; "
-                      f"{dict(sorted(self.stats.items()))}; reads {dict(sorted(self.model.seen.items()))}")
+                      f"{dict(sorted(self.stats.items()))}; reads {dict(sorted(self.model.seen.items()))}; "
+                      f"values read {values}; run results {self.run_results}; fuses burned {self.fuses_burned}")
         assert not self.problems, f"seed {self.seed}:\n  " + "\n  ".join(self.problems[:12])
 
 
