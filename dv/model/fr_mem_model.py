@@ -793,6 +793,7 @@ class System:
         self.mem_fail = [0] * count
         self.array = 0
         self.full = False
+        self.fuse_refused = 0
         self.faults = [dict() for _ in range(count)]
 
     def run(self, elements, background, fast=True):
@@ -822,6 +823,15 @@ class System:
         if not self.full:
             self.changed = [0] * len(self.mems)
         return self.full
+
+    def fuse_update(self, action, changes, busy):
+        """A fuse segment update as it reaches clk. One with no action bit that changes no field is ignored and
+        keeps REFUSED. One that meets a busy fuse controller or MBIST is refused whole and sets REFUSED, and any
+        other is accepted and clears it. Returns True when it is accepted."""
+        if not action and not changes:
+            return False
+        self.fuse_refused = int(busy)
+        return not busy
 
     def reload(self, array=None):
         result = reload(self.array if array is None else array, len(self.mems))

@@ -8,6 +8,13 @@ import fr_mem_model as mm  # noqa: E402
 
 MAX_INSTRUCTIONS = 16
 
+# A request sent after START needs a run with more than REQUEST_MARGIN cycles left, enough for one scan of
+# the open MBIST segment and its settle (about 1,600 cycles). A fuse request takes two scans there, the
+# first to open its segment (about 2,500 cycles), so in a run of at most FUSE_REQUEST_MARGIN cycles it goes
+# into START's own scan.
+REQUEST_MARGIN = 1800
+FUSE_REQUEST_MARGIN = 3200
+
 
 # March programs
 
@@ -50,6 +57,21 @@ def random_program(rng, length=None):
 
     background = rng.choice([0, (1 << 144) - 1, rng.getrandbits(144), rng.getrandbits(144)])
     return elements, background
+
+
+def request_fits(intrusion, mems, elements):
+    """The request planned for a run can land inside it. A START or INS_WRITE needs a scan of its own after
+    START, while a fuse request rides in START's scan and a status read fits the shortest run."""
+    return intrusion not in ("start", "ins_write") or mm.run_cycles(mems, elements) > REQUEST_MARGIN
+
+
+def program_for(rng, mems, intrusion, length=None, tries=100):
+    """A random program whose run takes the request planned for it."""
+    for _ in range(tries):
+        elements, background = random_program(rng, length)
+        if request_fits(intrusion, mems, elements):
+            return elements, background
+    raise AssertionError(f"scenario: no program of {tries} drawn is long enough for a {intrusion} request")
 
 
 def program_text(elements):

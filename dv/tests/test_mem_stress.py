@@ -21,16 +21,13 @@ from test_mem_top import check_steps, popcount  # noqa: E402
 
 SEED = int(os.environ.get("FR_MEM_SEED", "1"))
 
-# A request sent after START needs a run with more than REQUEST_MARGIN cycles left, enough for one scan of
-# the open MBIST segment and its settle (about 1,600 cycles). A fuse request takes two scans there, the
-# first to open its segment (about 2,500 cycles), so in a run of at most FUSE_REQUEST_MARGIN cycles it goes
-# into START's own scan.
-REQUEST_MARGIN = 1800
-FUSE_REQUEST_MARGIN = 3200
-
 # top segment bits
 TOP_REPAIR_DONE, TOP_BUSY, TOP_DONE, TOP_FAIL, TOP_UNREPAIRABLE = 9, 10, 11, 12, 13
 TOP_FULL, TOP_PROG_ERR, TOP_FLAG = 14, 15, 16
+TOP_REFUSED = 21
+
+# fuse segment bits
+FUSE_BUSY, FUSE_REFUSED, FUSE_REPAIR_DONE = 14, 17, 18
 
 
 class StressBench(MemBench):
@@ -48,8 +45,19 @@ class StressBench(MemBench):
         self.watch_steps()
         self.mbist_done = 0
         self.prog_err = 0
-        self.fuse_refused = 0
         self.faults = {mem.index: {} for mem in self.mems}
+
+        # what landed inside runs, and the fuse REFUSED reads by expected value
+        self.runs = 0
+        self.inside = {"refused": 0, "reads": 0}
+        self.refused_reads = [0, 0]
+
+    def after_clk_reset(self):
+        """Status that rst_n returns to its reset value."""
+        self.model.full = False
+        self.model.fuse_refused = 0
+        self.prog_err = 0
+        self.mbist_done = 0
 
     def watch_steps(self):
         """The step monitor of the memory bench, restartable after rst_n cuts a step."""
@@ -87,25 +95,37 @@ class StressBench(MemBench):
         for name, (bit, expected) in want.items():
             if field(top, bit, 1) != expected:
                 problems.append(f"{label}top {name} {field(top, bit, 1)}, expected {expected}")
+
+        # top REFUSED is MBIST or fuse REFUSED, and the MBIST side is not tracked here
+        if self.model.fuse_refused and not field(top, TOP_REFUSED, 1):
+            problems.append(f"{label}top REFUSED 0 while the fuse segment's REFUSED is set")
         return top
 
     async def fuse_checks(self, problems, label):
         value = await self.fuse_status()
         expected_flags = sum(f << m for m, f in enumerate(self.model.flags))
-        want = {"BUSY": (14, 1, 0), "FULL": (15, 1, int(self.model.full)), "PROG_ERR": (16, 1, self.prog_err),
-                "REFUSED": (17, 1, self.fuse_refused), "REPAIR_DONE": (18, 1, 1),
+        want = {"BUSY": (FUSE_BUSY, 1, 0), "FULL": (15, 1, int(self.model.full)), "PROG_ERR": (16, 1, self.prog_err),
+                "REFUSED": (FUSE_REFUSED, 1, self.model.fuse_refused), "REPAIR_DONE": (FUSE_REPAIR_DONE, 1, 1),
                 "RECORDS": (19, 6, mm.used_slots(self.model.array)), "FLAGS": (25, 16, expected_flags)}
         for name, (lsb, width, expected) in want.items():
             if field(value, lsb, width) != expected:
                 problems.append(f"{label}fuse {name} {field(value, lsb, width)}, expected {expected}")
+        self.refused_reads[self.model.fuse_refused] += 1
         return value
+
+    async def fuse_fields(self, fields):
+        """Write PULSE or SENSE while the fuse controller and MBIST are idle."""
+        await self.focus(SEG_FUSE)
+        before = self.jtag.shadow[SEG_FUSE]
+        await self.jtag.write_fields(SEG_FUSE, fields, settle=24)
+        self.model.fuse_update(False, self.jtag.shadow[SEG_FUSE] != before, busy=False)
 
     async def program(self, problems, label):
         """PROGRAM alone, checked against the model: array, pulse count and fuse segment."""
         before = self.model.array
         marks = len(self.pulses)
         await self.program_fuses()
-        self.fuse_refused = 0
+        self.model.fuse_update(True, False, busy=False)
         self.prog_err = 0
         self.model.program()
         burns = popcount(self.model.array) - popcount(before)
@@ -119,7 +139,7 @@ class StressBench(MemBench):
         falls = len(self.done_falls)
         await self.focus(SEG_FUSE)
         await self.jtag.write_fields(SEG_FUSE, [(1, 1, 1)], settle=24)
-        self.fuse_refused = 0
+        self.model.fuse_update(True, False, busy=False)
         await self.wait_repair_done()
         if len(self.done_falls) != falls + 1:
             problems.append(f"{label}RELOAD: repair-done fell {len(self.done_falls) - falls} times")
@@ -131,8 +151,9 @@ class StressBench(MemBench):
 
 async def run_probed(bench, problems, label, intrusion=None):
     """START the loaded program, send a request that must be refused (intrusion) and read status while it
-    runs, wait for the end and check the run against the model. Returns the MBIST segment read after the
-    run, the status reads that landed inside it and the request that did."""
+    runs, wait for the end and check the run against the model. A run that nothing sent over TCK landed in
+    fails. Returns the MBIST segment read after the run, the status reads that landed inside it and the
+    request that did."""
     dut = bench.dut
     jtag = bench.jtag
     cycles = mm.run_cycles(bench.mems, bench.elements)
@@ -143,7 +164,7 @@ async def run_probed(bench, problems, label, intrusion=None):
     falls_mark = len(bench.done_falls)
 
     # fuse request in START's scan: the MBIST update crosses first, so the fuse update finds the run busy
-    with_start = intrusion in ("program", "reload") and REQUEST_MARGIN < cycles <= FUSE_REQUEST_MARGIN
+    with_start = intrusion in ("program", "reload") and cycles <= stress.FUSE_REQUEST_MARGIN
     if with_start:
         both = 1 << SEG_MBIST | 1 << SEG_FUSE
         if jtag.open_mask != both:
@@ -167,7 +188,9 @@ async def run_probed(bench, problems, label, intrusion=None):
             sent = intrusion
         else:
             problems.append(f"{label}the run ended before the {intrusion} request sent with START was checked")
-    elif intrusion is not None and left() > REQUEST_MARGIN:
+    elif intrusion is not None and left() <= stress.REQUEST_MARGIN:
+        problems.append(f"{label}generator: a run of {cycles} cycles is too short for the {intrusion} request")
+    elif intrusion is not None:
         if intrusion in ("start", "ins_write"):
             await bench.focus(SEG_MBIST)
             if intrusion == "start":
@@ -185,13 +208,20 @@ async def run_probed(bench, problems, label, intrusion=None):
             sent = intrusion
         else:
             problems.append(f"{label}the run ended before the {intrusion} request crossed")
+    if sent in ("program", "reload"):
+        bench.model.fuse_update(True, False, busy=True)
 
     # status reads during the run, about 1,500 cycles each; a read counts when the run outlasts it
     probes = []
-    for kind in ("mbist", "snapshot", "bira"):
+    kinds = ["mbist", "snapshot", "bira"]
+    if sent in ("program", "reload"):
+        kinds.insert(0, "fuse")
+    for kind in kinds:
         if left() < 2500:
             break
-        if kind == "mbist":
+        if kind == "fuse":
+            value = await jtag.read_seg(SEG_FUSE)
+        elif kind == "mbist":
             await bench.focus(SEG_MBIST)
             value = (await jtag.segnet())[SEG_MBIST]
         elif kind == "snapshot":
@@ -201,6 +231,18 @@ async def run_probed(bench, problems, label, intrusion=None):
             value = (await jtag.segnet())[SEG_BIRA]
         if dut.sts_mbist_busy.value == 1:
             probes.append((kind, value))
+
+    # a run too short for those reads still gets a SNAPSHOT, the shortest access
+    if sent is None and not probes:
+        value = await jtag.snapshot()
+        if dut.sts_mbist_busy.value == 1:
+            probes.append(("snapshot", value))
+    if sent is None and not probes:
+        problems.append(f"{label}generator: nothing sent over TCK landed inside the run of {cycles} cycles")
+    bench.runs += 1
+    bench.inside["refused"] += int(sent is not None)
+    bench.inside["reads"] += len(probes)
+    print(f"{label}{cycles} cycles; inside the run: {sent or 'no'} request, reads {[kind for kind, _ in probes]}")
 
     await wait_level(dut.sts_mbist_busy, 0, 2 * cycles + 40000, f"{label}MBIST still busy ({cycles} operations)")
     await clk_time(200)
@@ -226,13 +268,20 @@ async def run_probed(bench, problems, label, intrusion=None):
         problems.append(f"{label}a refused INS_WRITE changed instruction {field(value, 6, 4)} to "
                         f"{field(value, 10, 16):#06x}, stored {stored:#06x}")
     if sent in ("program", "reload"):
-        bench.fuse_refused = 1
         if len(bench.senses) != sense_mark or len(bench.done_falls) != falls_mark:
             problems.append(f"{label}a {sent} sent during the run sensed {len(bench.senses) - sense_mark} words "
                             f"and dropped repair-done {len(bench.done_falls) - falls_mark} times")
+        await bench.fuse_checks(problems, f"{label}after the refused {sent}: ")
 
     for kind, seen in probes:
-        if kind == "mbist":
+        if kind == "fuse":
+            expected = (0, bench.model.fuse_refused, 1)
+            seen_bits = (field(seen, FUSE_BUSY, 1), field(seen, FUSE_REFUSED, 1), field(seen, FUSE_REPAIR_DONE, 1))
+            bench.refused_reads[bench.model.fuse_refused] += 1
+            if seen_bits != expected:
+                problems.append(f"{label}fuse segment during the run: BUSY, REFUSED, REPAIR_DONE {seen_bits}, "
+                                f"expected {expected}")
+        elif kind == "mbist":
             wrong = []
             if field(seen, 62, 1) != 1 or field(seen, 63, 1) != 0:
                 wrong.append(f"BUSY {field(seen, 62, 1)} DONE {field(seen, 63, 1)}")
@@ -310,9 +359,9 @@ async def test_random_passes(dut):
     for number in range(1, passes + 1):
         label = f"seed {SEED} pass {number}: "
         kinds = draw_faults(bench, rng, first=number == 1)
-        elements, background = stress.random_program(rng)
-        await bench.load_program(elements, background)
         intrusion = intrusions[number % len(intrusions)]
+        elements, background = stress.program_for(rng, bench.mems, intrusion)
+        await bench.load_program(elements, background)
         _, probes, sent = await run_probed(bench, problems, label, intrusion)
         visible_check(bench, problems, label)
         print(f"{label}{stress.program_text(elements)}; {mm.run_cycles(bench.mems, elements)} cycles; probes "
@@ -337,6 +386,7 @@ async def test_random_passes(dut):
     visible_check(bench, problems, label)
     print(f"{label}{stress.program_text(elements)}; fails {bench.model.mem_fail}")
     problems += check_steps(bench)
+    report(bench, "test_random_passes")
     finish(problems)
 
 
@@ -362,10 +412,7 @@ async def test_damaged_images(dut):
             await bench.clk_reset()
             await bench.wait_repair_done()
             result = bench.model.reload()
-            bench.model.full = False
-            bench.prog_err = 0
-            bench.fuse_refused = 0
-            bench.mbist_done = 0
+            bench.after_clk_reset()
             problems += await bench.check_image(label)
             problems += bench.check_chain(label)
         else:
@@ -376,6 +423,7 @@ async def test_damaged_images(dut):
     errors = bench.otp_errors()
     if errors:
         problems.append(f"OTP model errors {errors}")
+    report(bench, "test_damaged_images")
     finish(problems)
 
 
@@ -392,10 +440,7 @@ async def reset_during(bench, wait):
     dut.rst_n.value = 1
     bench.jtag.after_clk_reset()
     bench.loaded = None
-    bench.model.full = False
-    bench.prog_err = 0
-    bench.fuse_refused = 0
-    bench.mbist_done = 0
+    bench.after_clk_reset()
 
 
 @cocotb.test(timeout_time=1.5, timeout_unit="ms")
@@ -416,8 +461,7 @@ async def test_program_meets_requests(dut):
     bench.model.reload()
     problems += await bench.check_image("preloaded: ")
     # long pulses and senses, so that requests land inside the pass
-    await bench.focus(SEG_FUSE)
-    await jtag.write_fields(SEG_FUSE, [(2, 8, 40), (10, 4, 15)], settle=24)
+    await bench.fuse_fields([(2, 8, 40), (10, 4, 15)])
     order = list(range(8))
     rng.shuffle(order)
 
@@ -434,6 +478,7 @@ async def test_program_meets_requests(dut):
     busy_mark = len(bench.busy_rises)
     await jtag.open(1 << SEG_MBIST | 1 << SEG_FUSE)
     await jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=24)
+    bench.model.fuse_update(True, False, busy=False)
     await wait_level(bench.dut.otp_prog, 1, 20000, f"{label}PROGRAM sent no pulse")
     # one scan: the MBIST segment crosses first and its START runs, then the fuse request finds the pass
     # (and now MBIST) busy
@@ -442,18 +487,21 @@ async def test_program_meets_requests(dut):
     for lsb, width, number in request:
         fuse_value = set_field(fuse_value, lsb, width, number)
     await jtag.segnet({SEG_MBIST: set_field(jtag.shadow[SEG_MBIST], 0, 1, 1), SEG_FUSE: fuse_value})
+    bench.model.fuse_update(True, False, busy=True)
     await jtag.idle(24)
     await wait_level(bench.dut.sts_mbist_busy, 1, 4000, f"{label}START during a PROGRAM alone was not taken")
+    bench.runs += 1
+    bench.inside["refused"] += 1
     run_start = bench.cycle()
     await wait_level(bench.dut.sts_mbist_busy, 0, 200000, f"{label}the run during the pass never ended")
     await wait_fuse_idle(bench, label)
     fuse = await jtag.read_seg(SEG_FUSE)
-    if not field(fuse, 17, 1):
-        problems.append(f"{label}fuse request {request} during a pass not refused")
+    bench.refused_reads[bench.model.fuse_refused] += 1
+    if field(fuse, FUSE_REFUSED, 1) != bench.model.fuse_refused:
+        problems.append(f"{label}fuse request {request} during a pass: REFUSED {field(fuse, FUSE_REFUSED, 1)}")
     if not any(cycle > run_start for cycle in bench.pulses[pulse_mark:]):
         problems.append(f"{label}scenario: no pulse after the run started, so the pass and the run did not overlap")
     bench.model.program()
-    bench.fuse_refused = 1
     bench.fail_logs = bench.model.run(bench.elements, bench.background, fast=False)
     bench.mbist_done = 1
     burns = popcount(bench.model.array) - popcount(before)
@@ -501,6 +549,7 @@ async def test_program_meets_requests(dut):
         await bench.focus(SEG_FUSE)
         # a short settle: TCK must run for the update to cross, and the pulses are counted from here
         await jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=4)
+        bench.model.fuse_update(True, False, busy=False)
         errors = bench.otp_errors()
         fall_mark = len(bench.pulse_falls)
         await reset_during(bench, after_pulses())
@@ -525,7 +574,7 @@ async def test_program_meets_requests(dut):
         print(f"{label}{popcount(seen) - popcount(old)} of {bits} bits burned, reload trace {result.trace[-4:]}, flags {result.flags}")
         problems += await bench.check_image(label)
         problems += bench.check_chain(label)
-        await jtag.write_fields(SEG_FUSE, [(2, 8, 40), (10, 4, 15)], settle=24)
+        await bench.fuse_fields([(2, 8, 40), (10, 4, 15)])
         await bench.fuse_checks(problems, label)
 
     # a stuck cell on every memory, until the array is full
@@ -545,6 +594,7 @@ async def test_program_meets_requests(dut):
     await bench.reload(problems, f"seed {SEED} final RELOAD: ")
     await bench.fuse_checks(problems, f"seed {SEED} final RELOAD: ")
     problems += check_steps(bench)
+    report(bench, "test_program_meets_requests")
     finish(problems)
 
 
@@ -588,9 +638,9 @@ async def test_program_errors(dut):
     weak_bit = rng.choice(new_bits)
     bench.otp_load(bench.model.array, 1 << weak_bit)
     await bench.program_fuses()
+    bench.model.fuse_update(True, False, busy=False)
     bench.model.program()
     bench.prog_err = 1
-    bench.fuse_refused = 0
     check_otp(bench, problems, label.rstrip(": "))
     await bench.fuse_checks(problems, label)
     await bench.snapshot_checks(problems, label)
@@ -602,12 +652,13 @@ async def test_program_errors(dut):
     # SENSE of 0 and 1 read the array as SENSE 2 does
     for sense in (0, 1):
         label = f"seed {SEED} SENSE {sense}: "
-        await jtag.write_fields(SEG_FUSE, [(2, 8, 20), (10, 4, sense)], settle=24)
+        await bench.fuse_fields([(2, 8, 20), (10, 4, sense)])
         await bench.reload(problems, label, array=bench.model.array & ~(1 << weak_bit))
         await bench.fuse_checks(problems, label)
     errors = bench.otp_errors()
     if errors:
         problems.append(f"OTP model errors {errors}")
+    report(bench, "test_program_errors")
     finish(problems)
 
 
@@ -638,10 +689,10 @@ async def test_pulse_zero(dut):
     await run_probed(bench, problems, label)
     if not any(bench.model.changed):
         problems.append(f"{label}scenario: no memory to program")
-    await bench.focus(SEG_FUSE)
-    await jtag.write_fields(SEG_FUSE, [(2, 8, 0)], settle=24)
+    await bench.fuse_fields([(2, 8, 0)])
     pulse_mark = len(bench.pulses)
     await bench.program_fuses()
+    bench.model.fuse_update(True, False, busy=False)
     bench.model.changed = [0] * len(bench.mems)
     bench.prog_err = 1
     if len(bench.pulses) != pulse_mark:
@@ -652,7 +703,7 @@ async def test_pulse_zero(dut):
 
     # the next pass appends after the last non-blank slot, so the image has no blank slot inside
     label = f"seed {SEED} pass after PULSE 0: "
-    await jtag.write_fields(SEG_FUSE, [(2, 8, 20)], settle=24)
+    await bench.fuse_fields([(2, 8, 20)])
     for m in order[4:]:
         bench.add_faults(m, stress.logical_cells(rng, bench.mems[m], bench.model.repairs[m], 1))
     await bench.load_program(elements, background)
@@ -662,15 +713,16 @@ async def test_pulse_zero(dut):
     await bench.program(problems, label)
     await bench.reload(problems, f"{label}RELOAD: ")
     await bench.fuse_checks(problems, f"{label}RELOAD: ")
-
+    report(bench, "test_pulse_zero")
     finish(problems)
 
 
 @cocotb.test(timeout_time=1.5, timeout_unit="ms")
 async def test_clk_reset_mid_run(dut):
-    """rst_n at a random point of a random run on repaired memories; a START with an INS_WRITE that crosses
-    before repair-done is refused whole; functional accesses from the first cycle of repair-done, one beyond
-    the memory's words; the next run matches the model with the reloaded repairs."""
+    """rst_n at a random point of a random run on repaired memories, which refused a RELOAD sent with its
+    START; a START with an INS_WRITE that crosses before repair-done is refused whole; functional accesses
+    from the first cycle of repair-done, one beyond the memory's words; the next run matches the model with
+    the reloaded repairs, and a PULSE write after it clears REFUSED."""
     rng = random.Random(7919 * SEED + 5)
     bench = StressBench(dut)
     await bench.start()
@@ -687,11 +739,25 @@ async def test_clk_reset_mid_run(dut):
     await bench.load_program(elements, background)
     cycles = mm.run_cycles(bench.mems, elements)
 
+    # START with a RELOAD in its scan, which the run refuses; rst_n must clear the REFUSED it sets
     label = f"seed {SEED} rst_n in a run: "
-    await bench.mbist_write([(0, 1, 1)])
+    both = 1 << SEG_MBIST | 1 << SEG_FUSE
+    await jtag.open(both)
+    await jtag.segnet({SEG_MBIST: set_field(jtag.shadow[SEG_MBIST], 0, 1, 1),
+                       SEG_FUSE: set_field(jtag.shadow[SEG_FUSE], 1, 1, 1)})
+    await jtag.idle(24)
     await wait_level(dut.sts_mbist_busy, 1, 2000, "MBIST did not start")
+    bench.model.fuse_update(True, False, busy=True)
+    bench.runs += 1
+    bench.inside["refused"] += 1
+    started = bench.cycle()
     into = rng.randint(cycles // 10, cycles * 9 // 10)
-    await clk_time(into)
+    if into > 2500:
+        value = await jtag.read_seg(SEG_FUSE)
+        bench.refused_reads[bench.model.fuse_refused] += 1
+        if field(value, FUSE_REFUSED, 1) != bench.model.fuse_refused:
+            problems.append(f"{label}fuse REFUSED {field(value, FUSE_REFUSED, 1)} after a RELOAD sent with START")
+    await clk_time(max(1, into - (bench.cycle() - started)))
     if dut.sts_mbist_busy.value != 1:
         problems.append(f"{label}MBIST not busy {into} cycles into a run of {cycles}")
     await FallingEdge(dut.clk)
@@ -714,10 +780,7 @@ async def test_clk_reset_mid_run(dut):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     released = bench.cycle()
-    bench.model.full = False
-    bench.prog_err = 0
-    bench.fuse_refused = 0
-    bench.mbist_done = 0
+    bench.after_clk_reset()
     await jtag.idle(24)
     await bench.wait_repair_done()
     repair_done = bench.cycle()
@@ -759,10 +822,23 @@ async def test_clk_reset_mid_run(dut):
 
     label = f"seed {SEED} run after rst_n: "
     await bench.load_program(elements, background)
-    await run_probed(bench, problems, label, intrusion=rng.choice(["start", "reload"]))
+    intrusion = rng.choice([kind for kind in ("start", "reload") if stress.request_fits(kind, bench.mems, elements)])
+    await run_probed(bench, problems, label, intrusion)
     visible_check(bench, problems, label)
     problems += check_steps(bench)
+
+    # an accepted update that changes only PULSE clears REFUSED
+    label = f"seed {SEED} PULSE after the run: "
+    await bench.fuse_fields([(2, 8, 24)])
+    await bench.fuse_checks(problems, label)
+    report(bench, "test_clk_reset_mid_run")
     finish(problems)
+
+
+def report(bench, test):
+    print(f"seed {SEED} {test}: {bench.runs} runs, inside them {bench.inside['refused']} refused requests and "
+          f"{bench.inside['reads']} status reads; fuse REFUSED compared {bench.refused_reads[0]} times at 0 and "
+          f"{bench.refused_reads[1]} times at 1")
 
 
 TESTS = ["test_random_passes", "test_damaged_images", "test_program_meets_requests", "test_program_errors",
