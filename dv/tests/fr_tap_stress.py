@@ -1887,7 +1887,9 @@ class TapStress:
         if state is None:
             return
         if not any(state["changed"]) and rng.random() < 0.8:
-            # a run first, so that the pass has repairs to burn
+            # a run first, so that the pass has repairs to burn; unrepairable memories start again
+            worn = [m for m in range(NUM_MEMS) if state["status"][m] == memory.mm.UNREPAIRABLE]
+            self.set_faults(memory.new_faults(rng, self.faults, state["repairs"], fresh=worn))
             await self.op_chain_read()
             state = self.idle_world()
             if state is None:

@@ -84,11 +84,12 @@ def used_slots(array):
     return mm.used_slots(array)
 
 
-def new_faults(rng, faults, repairs, unrepairable=False):
+def new_faults(rng, faults, repairs, unrepairable=False, fresh=()):
     """Stuck-at cells added to a few memories, placed through their current repairs; a memory whose table
     would overflow starts again from a fresh set. With unrepairable, one memory gets five cells in five
-    rows and five bits, more than two spare rows and two spare columns can cover."""
-    faults = [dict(per_mem) for per_mem in faults]
+    rows and five bits, more than two spare rows and two spare columns can cover. The memories in fresh
+    lose their old cells first."""
+    faults = [{} if m in fresh else dict(per_mem) for m, per_mem in enumerate(faults)]
     chosen = rng.sample(MEMS, rng.randint(1, NUM_MEMS))
     for mem in chosen:
         cells, _ = pass_faults(rng, mem, repairs[mem.index], first=not faults[mem.index])
