@@ -8,19 +8,20 @@ BUILD := ../build/formal
 export TMPDIR := /tmp
 SBY := sby -f
 
-# name.task of every proof that CI runs
+# name.task of every proof that CI runs, longest first, so that make -j starts the long cover task
+# at once and fits the short ones around it
 PROOFS := \
-  fr_hs.prove \
-  fr_hs.resets \
-  fr_hs.cover \
-  fr_host.prove \
   fr_host.cover \
-  fr_node_ring.cover \
   fr_node_ring.bmc \
-  fr_node_ring.prove \
-  fr_fuse.otp \
+  fr_fuse.chain_program_reload \
   fr_fuse.chain \
-  fr_fuse.chain_program_reload
+  fr_host.prove \
+  fr_node_ring.prove \
+  fr_hs.resets \
+  fr_hs.prove \
+  fr_hs.cover \
+  fr_node_ring.cover \
+  fr_fuse.otp
 
 # Outside CI (make formal-long): the fuse cover takes about 10 minutes to
 # reach a program pulse.
