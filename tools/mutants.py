@@ -149,8 +149,13 @@ def draw(count, seed):
     print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
 
 
-def make_copy(row):
-    copy = WORK / row["id"]
+def make_copy(row, slot):
+    """The mutated copy, made in the worker's slot folder.
+
+    Verilator writes source paths into the C++ it generates (assertion messages), so every copy of one
+    worker sits at the same path and an unchanged module compiles to a cache hit.
+    """
+    copy = WORK / f"slot{slot}"
     if copy.exists():
         shutil.rmtree(copy)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build*")
@@ -190,8 +195,8 @@ def prove_equivalent(row):
     return row, "proof failed", (result.stdout + result.stderr)[-400:]
 
 
-def run_one(row):
-    copy = make_copy(row)
+def run_one(row, slot=0):
+    copy = make_copy(row, slot)
     if copy is None:
         return row, "line gone", ""
     if not row["test"]:
@@ -204,10 +209,17 @@ def run_one(row):
         lint = builds(copy, "fr_top")
     if lint.returncode != 0:
         return row, "no build", lint.stderr[-400:]
+    tests, cocotb_names = split_test(row["test"])
+    if cocotb_names and len(tests) != 1:
+        return row, "error", "a cocotb test name needs exactly one pytest test"
     env = dict(os.environ, FR_BUILD_DIR=str(copy / "build"), FR_COVERAGE="0")
+    env.pop("COCOTB_TEST_FILTER", None)
+    if cocotb_names:
+        # the runner lets the environment override its own filter, so only the named cocotb tests run
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in cocotb_names) + ")$"
     report = copy / "result.xml"
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist",
-               f"--junitxml={report}"] + row["test"].split()
+               f"--junitxml={report}"] + tests
     try:
         result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
                                 timeout=RUN_TIMEOUT)
@@ -225,9 +237,55 @@ def run_one(row):
         failure = case.find("failure")
         if failure is not None and not ENVIRONMENT_ERROR.match(failure.get("message", "")):
             killers.append(case.get("name"))
+    failed_cocotb = cocotb_failures(copy / "build")
+    if cocotb_names and not set(cocotb_names) & set(failed_cocotb):
+        # a filter that ran none of its tests also fails the pytest item, and that is no kill
+        return row, "error", f"none of {' '.join(cocotb_names)} failed\n" + result.stdout[-400:]
     if killers:
-        return row, "killed", "by " + " ".join(killers)
+        detail = "by " + " ".join(killers)
+        if failed_cocotb:
+            detail += " (cocotb: " + " ".join(failed_cocotb) + ")"
+        return row, "killed", detail
     return row, "error", result.stdout[-400:]
+
+
+def split_test(text):
+    """pytest arguments and the cocotb test names (cocotb:NAME) of a row's test column."""
+    tests, names = [], []
+    for word in text.split():
+        if word.startswith("cocotb:"):
+            names.append(word[len("cocotb:"):])
+        else:
+            tests.append(word)
+    return tests, names
+
+
+def cocotb_failures(build_dir):
+    """Names of the cocotb tests that failed in a copy's simulator runs."""
+    names = []
+    for path in sorted(Path(build_dir).rglob("results_*.xml")):
+        try:
+            root = ET.parse(path).getroot()
+        except ET.ParseError:
+            continue
+        for case in root.iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                names.append(case.get("name"))
+    return names
+
+
+def cocotb_times(build_dir):
+    """Seconds of every cocotb test in a copy's simulator runs, failed ones marked."""
+    lines = []
+    for path in sorted(Path(build_dir).rglob("results_*.xml")):
+        try:
+            root = ET.parse(path).getroot()
+        except ET.ParseError:
+            continue
+        for case in root.iter("testcase"):
+            failed = case.find("failure") is not None or case.find("error") is not None
+            lines.append(f"{case.get('name')} {float(case.get('time', 0)):.1f}{' failed' if failed else ''}")
+    return lines
 
 
 def test_seconds():
@@ -244,22 +302,34 @@ def test_seconds():
 
 
 def row_seconds(row, times):
-    return sum(times.get(test, UNKNOWN_TEST_SECONDS) for test in row["test"].split())
+    return sum(times.get(test, UNKNOWN_TEST_SECONDS) for test in split_test(row["test"])[0])
 
 
 def build_key(row):
     """Name of the simulator build that a row's tests compile, for the compiler cache."""
-    tests = row["test"].split()
+    if row["test"].startswith("equivalent:"):
+        return None
+    tests = split_test(row["test"])[0]
     if not tests:
         return row["id"]
     module, _, name = tests[0].partition("::")
-    nodes = re.search(r"\[(\d+)\]$", name)
-    if "/test_scan_" in module and nodes:
-        return f"tb_n{nodes.group(1)}"
-    if module.endswith("test_bira_unit.py"):
+    module = Path(module).stem
+    nodes = re.search(r"\[n?(\d+)(-s\d+)?\]$", name)
+    if module == "test_scan_nocmp":
+        return "tb_nocmp_n2"
+    if module.startswith("test_scan_") or module in ("test_review_corners", "test_design_review", "test_tap_stress"):
+        return f"tb_n{nodes.group(1)}" if nodes and module != "test_tap_stress" else "tb_n2"
+    if module == "test_bira_unit":
         return "bira_unit_norow" if "norow" in name else "bira_unit_default"
-    if module.endswith("test_mem_top.py"):
-        return "mem_top_" + name.split("[")[0]
+    if module in ("test_mem_top", "test_mem_stress", "test_tap_top"):
+        # the memory top builds, by build option and memory list
+        if module == "test_tap_top" or name == "test_mem_default_list":
+            return "mem_top_default"
+        if name == "test_mem_norow":
+            return "mem_top_norow_small"
+        if name == "test_mem_reload_only":
+            return "mem_top_reload_small"
+        return "mem_top_default_small"
     return module
 
 
@@ -268,39 +338,60 @@ def run_all(rows, jobs):
 
     The first run of each simulator build compiles it alone; the other rows on that build wait until it
     has finished, so that they take nearly every object from the compiler cache instead of compiling
-    the same model side by side.
+    the same model side by side. Each worker keeps to the builds it has made where it can, because its
+    copies sit at its own path and another worker's first build of them misses every object whose code
+    holds a source path.
     """
     times = test_seconds()
     pending = sorted(rows, key=lambda row: -row_seconds(row, times))
     warm, building, results = set(), set(), []
+    slot_keys = {}
     ready = threading.Condition()
     started = time.monotonic()
 
-    def take():
+    def take(slot):
+        """The next row for a worker: first one on a build this worker has made, whose objects it finds
+        under the same paths, then one on a build no worker has made, then any."""
         with ready:
             while pending:
-                for row in pending:
+                allowed = [row for row in pending if build_key(row) is None or build_key(row) in warm
+                           or build_key(row) not in building]
+                ours = slot_keys.setdefault(slot, set())
+                others = set().union(*[keys for other, keys in slot_keys.items() if other != slot])
+                own = [row for row in allowed if build_key(row) in ours]
+                fresh = [row for row in allowed if build_key(row) not in ours | others]
+                if allowed:
+                    row = (own or fresh or allowed)[0]
+                    pending.remove(row)
                     key = build_key(row)
-                    if key in warm or key not in building:
-                        pending.remove(row)
+                    if key is not None:
                         building.add(key)
-                        return row, key
+                        ours.add(key)
+                    return row, key
                 ready.wait()
             return None, None
 
-    def worker():
+    def worker(slot):
         while True:
-            row, key = take()
+            row, key = take(slot)
             if row is None:
                 return
             begin = time.monotonic()
             try:
-                result = run_one(row)
+                result = run_one(row, slot)
             except Exception as error:  # noqa: BLE001
                 # a crash is the row's outcome, so that no thread dies and leaves the others waiting
                 result = (row, "error", repr(error))
-            # the copy's sources stay for a look at a survivor; its simulator builds go, to spare the disk
-            shutil.rmtree(WORK / row["id"] / "build", ignore_errors=True)
+            # the copy's sources and its cocotb test times stay under the row's id for a look at a
+            # survivor; its simulator builds go, to spare the disk
+            copy = WORK / f"slot{slot}"
+            if (copy / "build").is_dir():
+                (copy / "cocotb_times.txt").write_text(
+                    "".join(line + "\n" for line in cocotb_times(copy / "build")))
+            shutil.rmtree(copy / "build", ignore_errors=True)
+            shutil.rmtree(WORK / row["id"], ignore_errors=True)
+            if copy.exists():
+                copy.rename(WORK / row["id"])
             with ready:
                 building.discard(key)
                 if result[1] in ("killed", "survived", "time-out"):
@@ -310,7 +401,7 @@ def run_all(rows, jobs):
                       f"({time.monotonic() - started:.0f} s)", flush=True)
                 ready.notify_all()
 
-    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    threads = [threading.Thread(target=worker, args=(slot,)) for slot in range(max(1, jobs))]
     for thread in threads:
         thread.start()
     for thread in threads:
