@@ -318,9 +318,13 @@ simulator's initial state.
        faults, spare rows and IO bits included, with PROGRAM after each, status
        reads and, in four runs of five, one request that the running unit
        refuses, then RELOAD and a retest in which a memory fails exactly when
-       a stuck cell is reachable through its repair. A run of 1,800 cycles or
-       less gets no request, and one of up to 3,200 cycles gets a fuse request
-       in the same scan as START
+       a stuck cell is reachable through its repair. Every run takes at least
+       one TCK access or the test fails. A START or INS_WRITE needs a run of
+       more than 1,800 cycles, so such a program is drawn again until its run
+       is long enough. Runs of up to 3,200 cycles get a fuse request in the
+       same scan as START, and a run too short for the status reads gets a
+       SNAPSHOT. The fuse REFUSED bit is read against the model after every
+       refused PROGRAM or RELOAD
    * - ``test_damaged_images``
      - eight images of 2 to 58 slots damaged in a header, a payload, a CRC,
        blank slots or by weak bits, reloaded by ``rst_n`` or RELOAD
@@ -505,8 +509,14 @@ operation breaks the pacing on purpose: an Update-DR with no shift follows
 four cycles after a write and replaces the updates still queued, which must
 then cross lowest segment first. Test-Logic-Reset through TMS keeps queued
 updates, and the fuse BUSY bit must stay low through the repair-chain shifts
-of an MBIST run. While a packet burst runs, the drop counters and head state
-bits are not compared.
+of an MBIST run, and some reads are aimed into that shift at a step end.
+While a packet burst runs, every read of the drop counters, UNCONFIGURED and
+RESYNC must match one of the head states that the packets seen so far pass
+through, in order. Capture PATTERNs run with one domain whose controller never
+acknowledges, so BUSY, TIMEOUT, DEAD and the fault bits each read 0 and 1, and
+the domain is brought back by a late acknowledge and a CLEAR. The memories
+carry injected faults, some of them unrepairable, and after each PROGRAM the
+OTP array is compared with the model's image.
 
 ``test_review_corners.py`` and ``test_design_review.py`` hold one top test per
 case of the design review (status reads during a ``clk`` reset, updates
