@@ -16,7 +16,8 @@ SEEDS = tuple(range(1, 21))
 NOCMP_SEEDS = (1, 3, 6, 8, 11)
 SHIFTS = 256
 WARMUP = 6
-PATTERNS = 6
+# three patterns put two pattern-to-pattern gaps in the measured span; more only repeat them
+PATTERNS = 3
 REQUIRED = 0.97
 # a core shifts at most once per 4 cycles, so a frame of F bits fills at most F / 128 of the bus
 SHIFT_RATE_BITS = 128
