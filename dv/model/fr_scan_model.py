@@ -73,13 +73,24 @@ def crc8(value24):
     return crc
 
 
+def _crc16_byte_table():
+    table = []
+    for byte in range(256):
+        crc = byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021 if crc & 0x8000 else crc << 1) & 0xFFFF
+        table.append(crc)
+    return table
+
+
+CRC16_TABLE = _crc16_byte_table()
+
+
+# a byte at a time, most significant byte of each word first
 def crc16(words, crc=0xFFFF):
     for word in words:
-        for bit in range(31, -1, -1):
-            feedback = ((crc >> 15) & 1) ^ ((word >> bit) & 1)
-            crc = (crc << 1) & 0xFFFF
-            if feedback:
-                crc ^= 0x1021
+        for shift in (24, 16, 8, 0):
+            crc = ((crc << 8) & 0xFFFF) ^ CRC16_TABLE[((crc >> 8) ^ (word >> shift)) & 0xFF]
     return crc
 
 
