@@ -317,6 +317,54 @@ and expected data, so the collars keep no address pipeline. Each step's row
 and column ranges are the maxima over its memories, taken separately, and each
 collar clips.
 
+Each collar steers its columns through one decode that both data paths share.
+Physical column k takes logical bit k, k - 1 or k - 2 under three one-hot
+selects (keep, step1, step2), and logical bit i reads through the selects of
+column i + 1, so every column of the write path and every bit of the read path
+is one AND-OR gate. The selects come from flip-flops loaded from the repair
+register: per group of eight columns, whether the group is kept at its first
+column, double-stepped at its last, or either as a whole, and per position in
+a group, whether it is kept or double-stepped in the group of c0 or c1. Each
+select is one gate of those flip-flops. The flip-flops follow the repair
+register one cycle late, which no access sees.
+
+The whole-group flag of step1 repeats the other two, and we register it anyway.
+Synthesis flattens the collar, and when step1 is decoded from keep and step2,
+or the selects take any logic between the flip-flops and their own gate, the
+mapper folds the decode into the column muxes. In our trials that cost 100 to
+190 cells. With every select a gate of its own flip-flops, the selects and both
+data paths map to the same 436 cells under every rewrite we tried.
+
+The row CAM, with the test and functional address mux in front of it, is the
+deepest logic of the collar, so the mapper sizes it for delay. Its count moved
+between 68 and 93 cells with the form and order of the code around it, and it
+is what moves the collar's total under harmless rewrites (638 to 645 cells for
+the design below). The cells of ``fr_coll`` for a 1,024 x 64 memory split as
+below. Each cell is counted once, by the outputs and flip-flops it feeds, and
+the selects are the cells that feed both data paths.
+
+.. list-table:: ``fr_coll`` cells, 1,024 x 64, 2R2C
+   :header-rows: 1
+
+   * - Function
+     - Cells
+   * - Repair register (34 flip-flops) and its clock gate
+     - 36
+   * - Column decode flip-flops (40) and their next-state logic
+     - 88
+   * - Column selects
+     - 175
+   * - Write path: test or functional data and column mux
+     - 131
+   * - Read path: column mux and compare
+     - 130
+   * - Row CAM, address and enable muxes, spare-row hit (2 flip-flops)
+     - 74
+   * - Compare valid
+     - 4
+   * - ``make synth`` total
+     - 638
+
 The BIRA engine registers each fail record at its input, together with a
 summary of its columns: the lowest, the highest and the count, saturated at
 three. In the next cycle the record merges into the failing-row table while
@@ -403,7 +451,9 @@ Budgets
        bit-granular slot logic holds about 1,200 cells alone
    * - Collar, 1,024 x 64, 2R2C
      - 650 cells or fewer
-     - no parallel repair load, no address pipeline, fail reduce at the group
+     - one column decode, registered per group of columns and shared by both
+       data paths, no parallel repair load, no address pipeline, fail reduce
+       at the group (638 cells)
    * - Bus efficiency
      - at least 97 percent, 16 cores, widths 1 to 16, 256 shifts
      - head forwards the next header and warm-up during drain and capture,

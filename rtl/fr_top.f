@@ -18,7 +18,6 @@ rtl/scan/fr_dcmp.v
 rtl/scan/fr_cmpt.v
 rtl/scan/fr_cap.v
 rtl/mem/fr_mbist.v
-rtl/mem/fr_coll_therm.v
 rtl/mem/fr_coll_skip.v
 rtl/mem/fr_coll.v
 rtl/mem/fr_grp.v

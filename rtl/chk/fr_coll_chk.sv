@@ -3,6 +3,7 @@ module fr_coll_chk #(
     parameter ROWS = 256,
     parameter ROW_BITS = 8,
     parameter COL_BITS = 2,
+    parameter WIDTH = 64,
     parameter PCOL_BITS = 7,
     parameter STEP = 0,
     parameter REP_LEN = 34
@@ -22,7 +23,10 @@ module fr_coll_chk #(
     input wire c0_valid,
     input wire [PCOL_BITS-1:0] c0,
     input wire c1_valid,
-    input wire [PCOL_BITS-1:0] c1
+    input wire [PCOL_BITS-1:0] c1,
+    input wire [WIDTH+1:1] skip_keep,
+    input wire [WIDTH+1:1] skip_step1,
+    input wire [WIDTH+1:1] skip_step2
 );
 
   // Checks start once a clock edge has been seen in reset, because the state
@@ -60,9 +64,27 @@ module fr_coll_chk #(
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!checking) !rc_shift |=> $stable(rep_q));
 
-  // the registered column decode lags the repair register by one cycle
+  // the column decode flags lag the repair register by one cycle
   a_no_access_after_shift :
   assert property (@(posedge clk) disable iff (!checking) rc_shift |=> !ram_en);
+
+  // column selects against the shift rule of the specification, for every
+  // allowed register content
+  logic [WIDTH+1:1] keep_exp;
+  logic [WIDTH+1:1] step2_exp;
+  wire skip_allowed = int'(c0) < WIDTH + 2 && (!c1_valid || (c0_valid && c0 < c1 && int'(c1) < WIDTH + 2));
+
+  always_comb begin
+    for (int k = 1; k <= WIDTH + 1; k++) begin
+      keep_exp[k]  = !c0_valid || (k <= int'(c0));
+      step2_exp[k] = c1_valid && (k >= int'(c1));
+    end
+  end
+
+  a_skip_decode :
+  assert property (@(posedge clk) disable iff (!checking)
+      ram_en && skip_allowed && !$past(rc_shift) |->
+      skip_keep == keep_exp && skip_step2 == step2_exp && skip_step1 == ~(keep_exp | step2_exp));
 
   // BIRA never leaves both entries on one row, but a chain loaded by hand can.
   // Entry 1 must then win.
@@ -91,6 +113,7 @@ bind fr_coll fr_coll_chk #(
     .ROWS     (ROWS),
     .ROW_BITS (ROW_BITS),
     .COL_BITS (COL_BITS),
+    .WIDTH    (WIDTH),
     .PCOL_BITS(PCOL_BITS),
     .STEP     (STEP),
     .REP_LEN  (REP_LEN)
