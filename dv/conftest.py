@@ -30,14 +30,13 @@ GROUP_SECONDS = {
     "test_tap_stress_test_tap_stress_seed[s3]": 165,
     "test_mem_top_test_mem_small_list[test_march_c]": 300,
     "tb_n16_checks": 280,
-    "test_scan_nocmp": 240,
     "test_mem_top_test_mem_reload_only": 200,
     "test_mem_top_test_mem_norow": 185,
     "test_bira_unit_test_bira_maps[g1-default]": 155,
     "test_bira_unit_test_bira_maps[g0-norow]": 140,
     "test_bira_unit_test_bira_maps[g0-default]": 135,
     "test_mem_model": 130,
-    "tb_nocmp_n16": 130,
+    "tb_nocmp_n16": 230,
     "test_bira_unit_test_bira_maps[g3-norow]": 115,
     "test_tap_top": 110,
     "test_tap_unit": 55,
@@ -76,6 +75,8 @@ def _build_group(item):
             return f"tb_n{nodes}"
         seed = param.get("seed", 0)
         return f"tb_n2_stress{seed % 3}" if nodes == 2 else f"tb_n16_stress{seed}"
+    if name == "test_scan_nocmp":
+        return "tb_nocmp_n16"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:

@@ -29,5 +29,6 @@ async def test_compare_config_rejected(dut):
     bench.check_timing()
 
 
+# on the 16-node build that the no-compare efficiency seeds use, so CI builds it once
 def test_scan_nocmp():
-    run_cocotb("test_scan_nocmp", "tb_nocmp_n2", num_nodes=2, build="nocmp")
+    run_cocotb("test_scan_nocmp", "tb_nocmp_n16", num_nodes=16, build="nocmp")
