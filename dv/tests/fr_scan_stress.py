@@ -42,6 +42,14 @@ WATCHDOG = 200000
 # a pattern set that needs more recoveries than this has a tester that does not converge
 MAX_RECOVERIES = 60
 
+# chance of lost packets with resync aliases ahead of a CONFIG or a recovery's discard-unload PATTERN
+RESYNC_NOISE = 0.6
+
+# weight of corrupted compare PATTERNs among the faults of a PATTERN behind one that captures, and the
+# chance that a burst's fault goes to such a PATTERN as a corrupted compare one
+COMPARE_X_WEIGHT = 4
+CORRUPT_CHANCE = 0.8
+
 FAULTS = ("header_crc", "payload_crc", "length", "format", "cut", "alias", "lost_in_hunt")
 
 
@@ -57,10 +65,14 @@ class Item:
 
 @dataclass
 class Segment:
-    """Words of a burst. item is the plan item that these words carry, whole or with a fault."""
+    """Words of a burst. item is the plan item that these words carry, whole or with a fault. aliases
+    holds the positions of alias headers in words, and probed marks a compare packet with a bad CRC-16
+    whose unknown response bits are counted."""
     words: list
     item: Item = None
     label: str = ""
+    aliases: tuple = ()
+    probed: bool = False
 
 
 @dataclass
@@ -73,7 +85,6 @@ class Plan:
     patterns: list
     flush: Item
     planted: set = dataclass_field(default_factory=set)
-    unknown_compares: bool = False
 
     @property
     def items(self):
@@ -262,10 +273,6 @@ def make_plan(model, rng, configs, patterns, compare_mode, fail_chance, allow_un
     mask_words = scratch.mask_packet(random_masks(rng, scratch))
     scratch.feed(mask_words)
     plan = Plan(configs, Item("config", config_words, 0), Item("mask", mask_words, 0), [], None)
-    # a compare node that observes a chain with an X source returns unknown response bits
-    plan.unknown_compares = any(configs[n].compare and any(scratch.nodes[n].mask >> chain & 1
-                                                           for chain, _ in scratch.cores[n].x_sources)
-                                for n in scratch.geometry.enabled)
     for j in range(patterns):
         choices = [0, FLAG_CAPTURE, FLAG_CAPTURE, FLAG_CAPTURE]
         if allow_unload_only:
@@ -317,12 +324,16 @@ def recovery(plan, loss, status):
 
 # faults
 
+def exact_lengths(geometry):
+    return {MASK: geometry.mask_words, PATTERN: geometry.pattern_words, FLUSH: geometry.flush_words}
+
+
 def alias_header(rng, geometry):
     """A payload value that reads as a MASK, PATTERN or FLUSH header with a good CRC-8 and legal flags.
     Now and then its length is the one the geometry gives, so that a head in resync skips by it."""
     opcode = rng.choice([MASK, PATTERN, FLUSH])
     flags = rng.randint(0, 7) if opcode == PATTERN else 0
-    exact = {MASK: geometry.mask_words, PATTERN: geometry.pattern_words, FLUSH: geometry.flush_words}[opcode]
+    exact = exact_lengths(geometry)[opcode]
     return header(opcode, flags, rng.choice([40, rng.randint(1, 300), rng.randint(300, 0xFFFF), exact]))
 
 
@@ -341,6 +352,41 @@ def hunt_starter(rng, num_nodes):
     return blind_packet(rng, rng.choice([0, 7, STATUS, CLEAR]), rng.randint(1, 15), rng.randint(0, 4))
 
 
+def resync_aliases(rng, geometry, words=(), wrong_length=True):
+    """Rounds of a lost MASK, PATTERN or FLUSH header, with a format error or a wrong length, and right
+    behind it an alias with the length that the geometry gives. A configured head enters resync at the
+    lost header, and its hunt finds the alias and skips it by that length. The alias must be the next
+    word, because a hunt over a word with a bad CRC-8 leaves the head unconfigured. Each round is cut or
+    filled so that the skip ends with it, and the first round is words when given. Without wrong_length
+    every lost header has a format error, so that an unconfigured head drops each alias as one word and
+    hunts on. Returns the words and the positions of the aliases."""
+    out = []
+    places = []
+    for round_number in range(rng.choice([1, 2, 2, 3])):
+        if round_number or not words:
+            opcode = rng.choice([MASK, PATTERN, FLUSH])
+            fields = decode_header(header(opcode, 0, exact_lengths(geometry)[opcode]))
+            rest = []
+        else:
+            fields = decode_header(words[0])
+            rest = list(words[1:])
+        if rng.random() < 0.5 or not wrong_length:
+            flags = fields.flags | 8 if fields.opcode == PATTERN else rng.randint(1, 15)
+            out.append(header(fields.opcode, flags, fields.length))
+        else:
+            out.append(header(fields.opcode, fields.flags, fields.length + rng.choice([-1, 1, 2])))
+        # mostly the short ones, because the skip costs its length in pad words
+        opcode = rng.choice([MASK] * 4 + [FLUSH] * 4 + [PATTERN])
+        # a discard-unload PATTERN would be forwarded instead
+        flags = rng.randint(0, 3) if opcode == PATTERN else 0
+        length = exact_lengths(geometry)[opcode]
+        places.append(len(out))
+        out.append(header(opcode, flags, length))
+        skipped = rest[:length + 1]
+        out += skipped + [not_header(rng) for _ in range(length + 1 - len(skipped))]
+    return out, tuple(places)
+
+
 def compare_slots(geometry, opcode):
     """(stream bit of the expected field, outputs) of every compare slot of a PATTERN or FLUSH."""
     frames = LAG if opcode == FLUSH else geometry.frames
@@ -355,9 +401,12 @@ def compare_slots(geometry, opcode):
 
 def apply_fault(kind, item, rng, num_nodes, configs):
     """Words that replace item's words for the fault; returns (words, extra words to send behind, words
-    to send ahead)."""
+    to send ahead, positions of alias headers in words)."""
     words = list(item.words)
     fields = decode_header(words[0])
+    if kind == "alias" and fields.opcode in (MASK, PATTERN, FLUSH) and rng.random() < 0.5:
+        words, places = resync_aliases(rng, Geometry(configs), words)
+        return words, [], [], places
     if kind == "alias":
         # The header is lost so that a hunt starts at it or right behind it, and payload words that read
         # as MASK, PATTERN or FLUSH headers wait for the hunt.
@@ -372,11 +421,11 @@ def apply_fault(kind, item, rng, num_nodes, configs):
         places = sorted(rng.sample(range(1, len(words) - 1), min(len(words) - 2, rng.choice([1, 1, 2]))))
         for place in places:
             words[place] = alias_header(rng, Geometry(configs))
-        return words, [], []
+        return words, [], [], tuple(places)
     if kind == "lost_in_hunt":
         # a hunt is running when this header arrives with a bad CRC-8
         words[0] ^= 1 << rng.randrange(32)
-        return words, [], hunt_starter(rng, num_nodes)
+        return words, [], hunt_starter(rng, num_nodes), ()
     if kind == "compare_x":
         # Every compare slot cares for every response bit, unknown ones included, and expects random
         # values, in a packet whose CRC-16 fails, so nothing of it may take effect.
@@ -388,38 +437,59 @@ def apply_fault(kind, item, rng, num_nodes, configs):
                 | full << (at + outputs)
         words = packet(fields.opcode, fields.flags, pack_bits(stream, fields.length * 32))
         words[-1] ^= 1 << rng.randrange(16)
-        return words, [], []
+        return words, [], [], ()
     if kind == "header_crc":
         words[0] ^= 1 << rng.randrange(32)
-        return words, [], []
+        return words, [], [], ()
     if kind == "payload_crc":
         index = rng.randint(1, len(words) - 1)
         words[index] ^= 1 << (rng.randrange(32) if index < len(words) - 1 else rng.randrange(16))
-        return words, [], []
+        return words, [], [], ()
     if kind == "length":
         change = rng.choice([d for d in (-2, -1, 1, 2) if fields.length + d >= 0])
         words[0] = header(fields.opcode, fields.flags, fields.length + change)
-        return words, [], []
+        return words, [], [], ()
     if kind == "format":
         flags = fields.flags | 8 if fields.opcode == PATTERN else rng.randint(1, 15)
         words[0] = header(fields.opcode, flags, fields.length)
-        return words, [], []
+        return words, [], [], ()
     if kind == "rule":
-        return packet(CONFIG, 0, [c.encode() for c in broken_configs(rng, configs)]), [], []
+        return packet(CONFIG, 0, [c.encode() for c in broken_configs(rng, configs)]), [], [], ()
     # cut short, then either nothing or a run of words that are never headers
     keep = rng.randint(1, len(words) - 2)
     fill = [] if rng.random() < 0.5 else [not_header(rng) for _ in range(rng.randint(1, len(words) - keep + 2))]
-    return words[:keep], fill, []
+    return words[:keep], fill, [], ()
 
 
-def fault_kinds(item, plan):
+def unknown_compare(geometry, returned):
+    """Whether a returned PATTERN or FLUSH holds an unknown bit in the response field of a compare slot."""
+    unknown = unpack_words(returned.unknown[1:-1])
+    frames = LAG if decode_header(returned.words[0]).opcode == FLUSH else geometry.frames
+    for n in geometry.enabled:
+        cfg = geometry.configs[n]
+        for k in range(frames if cfg.compare else 0):
+            if unknown >> (k * geometry.frame + geometry.prefix[n]) & ((1 << cfg.outputs) - 1):
+                return True
+    return False
+
+
+def behind_capture(plan, item):
+    """Whether a plan PATTERN follows one that captures. A recovery sends that one, or its discard-unload
+    copy, right ahead of it."""
+    return item.kind == "pattern" and item.index >= 1 \
+        and bool(decode_header(plan.patterns[item.index - 1].words[0]).flags & FLAG_CAPTURE)
+
+
+def fault_kinds(item, plan, captured=True):
     kinds = list(FAULTS)
     if item.kind == "config":
         kinds.append("rule")
     if len(item.words) < 3:
         kinds.remove("alias")
-    if item.kind in ("pattern", "flush") and any(c.enabled and c.compare for c in plan.configs):
-        kinds += ["compare_x"] * (4 if plan.unknown_compares else 1)
+    if any(c.enabled and c.compare for c in plan.configs):
+        # the chains hold unknown cells only after a capture
+        behind = captured and behind_capture(plan, item)
+        kinds += ["compare_x"] * (COMPARE_X_WEIGHT if behind else int(item.kind == "flush"))
     return kinds
 
 
@@ -464,8 +534,8 @@ class Stress:
 
     def outcome(self, segments, next_loss):
         """Feed the segments of a burst to a copy of the model and return the loss that the tester sees,
-        and whether a CONFIG of the plan was lost, or False when the burst does not leave the head at a
-        packet boundary.
+        whether a CONFIG of the plan was lost and the events to count, or False when the burst does not
+        leave the head at a packet boundary.
 
         The tester knows each packet it sent by the trailer that comes back for it. A plan item whose own
         trailer does not return with COMMIT loses its observation, and a MASK, PATTERN or FLUSH trailer
@@ -473,11 +543,30 @@ class Stress:
         scratch = quick_copy(self.model)
         loss = None
         config_lost = False
+        events = []
         try:
             for index, segment in enumerate(segments):
                 following = next((s.item.loss for s in segments[index:] if s.item is not None), next_loss)
-                returned = scratch.feed(segment.words[:-1])
+                if segment.aliases:
+                    returned = []
+                    for position, word in enumerate(segment.words[:-1]):
+                        hunting = scratch.hunting and scratch.state == "header" and scratch.configured \
+                            and scratch.resync
+                        returned += scratch.feed([word])
+                        if position in segment.aliases and hunting and scratch.state == "skip":
+                            events.append("resync skip of an alias by its length")
+                else:
+                    returned = scratch.feed(segment.words[:-1])
                 closing = scratch.feed(segment.words[-1:])
+                if segment.probed:
+                    kind = f"corrupted compare {segment.item.kind}"
+                    events.append(kind)
+                    if not closing or closing[-1].words[0] != segment.words[0]:
+                        events.append(f"{kind} dropped at the head")
+                    elif unknown_compare(scratch.geometry, closing[-1]):
+                        events.append(f"{kind} with an unknown response bit")
+                    else:
+                        events.append(f"{kind} with known response bits only")
                 for entry in returned + closing:
                     discards = decode_header(entry.words[0]).opcode in (MASK, PATTERN, FLUSH)
                     if discards and not entry.status & ST_COMMIT and following is not None:
@@ -493,34 +582,42 @@ class Stress:
             return False
         if scratch.state != "header":
             return False
-        return loss, config_lost
+        return loss, config_lost, events
 
     def random_controllers(self):
         for d in range(NUM_DOMAINS):
             self.bench.clkctl(d).delay.value = self.rng.choice([0, 0, 1, 5, self.rng.randint(0, MAX_ACK_DELAY)])
 
-    def insert(self, next_item):
-        """A STATUS, CLEAR or stray packet before next_item, or nothing; returns (words, fault)."""
+    def insert(self, next_item, plan):
+        """A STATUS, CLEAR or stray packet before next_item, or nothing; returns (words, fault, positions
+        of alias headers in words)."""
         rng = self.rng
+        if (next_item is plan.config or next_item.kind == "discard") and rng.random() < RESYNC_NOISE:
+            # Either ends the resync that these words leave. The head holds the plan's geometry before a
+            # discard-unload PATTERN, and before the first CONFIG of a set the geometry of the last one
+            # taken. A recovery CONFIG is left out, because the head is unconfigured then.
+            geometry = Geometry(plan.configs) if next_item.kind == "discard" else self.model.geometry
+            words, places = resync_aliases(rng, geometry, wrong_length=False)
+            return words, None, places
         draw = rng.random()
         if draw < 0.08:
             # every node overwrites its own word, so the payload sent is any value
             self.count("status")
-            return packet(STATUS, 0, [rng.getrandbits(32) for _ in range(self.bench.num_nodes)]), None
+            return packet(STATUS, 0, [rng.getrandbits(32) for _ in range(self.bench.num_nodes)]), None, ()
         if draw < 0.11:
             self.count("clear")
-            return packet(CLEAR), None
+            return packet(CLEAR), None, ()
         if draw < 0.14:
             self.count("stray")
             opcode = rng.choice([0, 7, 8, 11, 15, STATUS, CLEAR])
             flags = rng.randint(1, 15) if opcode in (STATUS, CLEAR) else rng.randint(0, 15)
-            return blind_packet(rng, opcode, flags, rng.randint(0, 6)), None
+            return blind_packet(rng, opcode, flags, rng.randint(0, 6)), None, ()
         if draw < 0.17:
             self.count("bad status or clear")
             words = packet(STATUS, 0, [0] * self.bench.num_nodes) if rng.random() < 0.5 else packet(CLEAR)
             words[-1] ^= 1 << rng.randrange(16)
-            return words, "inserted"
-        return [], None
+            return words, "inserted", ()
+        return [], None, ()
 
     async def deliver(self, plan, compare_mode):
         rng = self.rng
@@ -541,7 +638,13 @@ class Stress:
             burst = queue[position:position + rng.randint(1, 4)]
             after = queue[position + len(burst)] if position + len(burst) < len(queue) else None
             fault_at = rng.randrange(len(burst)) if rng.random() < 0.35 else None
-            words, (loss, config_lost) = self.build_burst(plan, burst, fault_at, after.loss if after else None)
+            fault_kind = None
+            behind = [index for index, item in enumerate(burst) if behind_capture(plan, item)]
+            if fault_at is not None and self.x_captured(plan) and behind and rng.random() < CORRUPT_CHANCE:
+                fault_at = rng.choice(behind)
+                fault_kind = "compare_x"
+            words, (loss, config_lost) = self.build_burst(plan, burst, fault_at, after.loss if after else None,
+                                                          fault_kind)
             self.submit(words)
             position += len(burst)
             if loss is not None:
@@ -569,33 +672,41 @@ class Stress:
                             f"{[(item.kind, item.index) for item in queue]}")
         return queue
 
-    def build_burst(self, plan, burst, fault_at, next_loss):
-        """Words of a burst of items with inserted packets and at most one fault, and the loss that the
-        tester sees; the fault is drawn again when it would leave the head inside a packet at the end of
-        the burst."""
+    def build_burst(self, plan, burst, fault_at, next_loss, fault_kind=None):
+        """Words of a burst of items with inserted packets and at most one fault, of fault_kind when given,
+        and the loss that the tester sees; the fault is drawn again when it would leave the head inside a
+        packet at the end of the burst."""
         rng = self.rng
         for _ in range(8):
             segments = []
             fault = None
             for index, item in enumerate(burst):
-                extra, inserted_fault = self.insert(item)
+                extra, inserted_fault, extra_aliases = self.insert(item, plan)
                 if inserted_fault and (fault_at is not None or fault is not None):
                     # one fault per burst
                     extra = packet(STATUS, 0, [0] * self.bench.num_nodes)
                     inserted_fault = None
                 elif inserted_fault:
                     fault = "bad status or clear"
-                if extra:
+                if extra_aliases:
+                    segments.append(Segment(extra, None, f"{len(extra)} words of lost packets with aliases at "
+                                                         f"{extra_aliases}", extra_aliases))
+                elif extra:
                     segments.append(Segment(extra, None, f"{decode_header(extra[0])}"
                                                          f"{' with a bad CRC-16' if inserted_fault else ''}"))
                 if index == fault_at and fault is None:
-                    kind = rng.choice(fault_kinds(item, plan))
-                    faulted, fill, ahead = apply_fault(kind, item, rng, self.bench.num_nodes, plan.configs)
+                    kind = fault_kind or rng.choice(fault_kinds(item, plan, self.x_captured(plan)))
+                    faulted, fill, ahead, aliases = apply_fault(kind, item, rng, self.bench.num_nodes,
+                                                                plan.configs)
                     fault = f"{kind} on {item.kind}"
                     if ahead:
                         segments.append(Segment(ahead, None, f"{len(ahead)} words that start a hunt"))
+                    if kind == "compare_x":
+                        segments.append(Segment(self.opened_mask(plan), None, "MASK that opens the chains of "
+                                                                              "compare nodes"))
                     segments.append(Segment(faulted, item, f"{item.kind} {item.index} with {kind}: {len(faulted)} "
-                                                           f"words of {len(item.words)}"))
+                                                           f"words of {len(item.words)}", aliases,
+                                            kind == "compare_x"))
                     if fill:
                         segments.append(Segment(fill, None, f"{len(fill)} fill words"))
                 else:
@@ -607,8 +718,10 @@ class Stress:
                     self.count(f"fault {fault}")
                 if seen[0] is not None:
                     self.count("bursts with a loss")
+                for event in seen[2]:
+                    self.count(event)
                 self.history += [segment.label for segment in segments]
-                return [w for segment in segments for w in segment.words], seen
+                return [w for segment in segments for w in segment.words], seen[:2]
         # no draw kept the head at a boundary: send the burst clean
         self.count("burst sent clean")
         segments = [Segment(item.words, item, f"{item.kind} {item.index}") for item in burst]
@@ -616,7 +729,31 @@ class Stress:
         if seen is False:
             raise AssertionError("stimulus: a clean burst leaves the model head inside a packet")
         self.history += [segment.label for segment in segments]
-        return [w for item in burst for w in item.words], seen
+        return [w for item in burst for w in item.words], seen[:2]
+
+    def x_captured(self, plan):
+        """Whether a capture leaves unknown cells in a compare core. Core n sits in clock domain n mod
+        NUM_DOMAINS, and a domain left out of captures keeps its cores' contents."""
+        return any(plan.configs[n].compare and self.model.domain_captures[n % NUM_DOMAINS]
+                   for n in range(self.bench.num_nodes))
+
+    def opened_mask(self, plan):
+        """A MASK that keeps the plan's masks for normal nodes and opens, for compare nodes, every chain or
+        the X-source chains among random ones, so that a corrupted compare packet behind it meets the
+        unknown cells that a capture leaves. Every recovery sends the plan's MASK again."""
+        rng = self.rng
+        payload = list(plan.mask.words[1:-1])
+        geometry = Geometry(plan.configs)
+        for rank, n in enumerate(geometry.enabled):
+            if not plan.configs[n].compare:
+                continue
+            mask = CHAIN_MASK
+            if rng.random() < 0.4:
+                mask = rng.getrandbits(64)
+                for chain, _ in self.model.cores[n].x_sources:
+                    mask |= 1 << chain
+            payload[2 * rank:2 * rank + 2] = [mask & 0xFFFF_FFFF, mask >> 32]
+        return packet(MASK, 0, payload)
 
     async def tap_write(self, item, compare_mode):
         """A host or capture segment write shifted in while item is cut on the pads after its first words:
@@ -758,6 +895,13 @@ class Stress:
             self.history.append("CLEAR")
             self.submit(packet(CLEAR))
 
+    def figures(self):
+        """Corrupted compare PATTERNs sent, those that reach an unknown response bit, and resync skips of
+        an alias by its length."""
+        return (self.stats.get("corrupted compare pattern", 0),
+                self.stats.get("corrupted compare pattern with an unknown response bit", 0),
+                self.stats.get("resync skip of an alias by its length", 0))
+
     async def run(self):
         await self.start()
         for number in range(self.episodes):
@@ -766,3 +910,6 @@ class Stress:
         self.bench.check_timing()
         self.log.info(f"seed {self.seed}: {len(self.bench.out)} words returned and checked; "
                       f"events {dict(sorted(self.stats.items()))}")
+        corrupted, reached, skips = self.figures()
+        self.log.info(f"seed {self.seed}: {reached} of {corrupted} corrupted compare PATTERNs reach an unknown "
+                      f"response bit, {skips} resync skips of an alias by its length")

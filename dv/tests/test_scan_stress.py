@@ -20,6 +20,11 @@ from model.fr_scan_model import (
 SEEDS = {2: (1, 2, 3, 4, 5, 6), 16: (1, 2, 3)}
 EPISODES = {2: 40, 16: 10}
 
+# Least per seed at the set counts above, scaled for other counts: corrupted compare PATTERNs that reach
+# an unknown response bit, and resync skips of an alias by its length. More than half of the corrupted
+# compare PATTERNs must reach one.
+FLOORS = {2: (4, 60), 16: (1, 10)}
+
 # (nodes, seed) pairs that fail on the current design, with the reason
 KNOWN_FAILURES = {}
 
@@ -28,7 +33,16 @@ KNOWN_FAILURES = {}
 async def test_stress(dut):
     seed = int(os.environ.get("FR_STRESS_SEED", "1"))
     episodes = int(os.environ.get("FR_STRESS_EPISODES", "4"))
-    await Stress(dut, seed, episodes).run()
+    stress = Stress(dut, seed, episodes)
+    await stress.run()
+    nodes = stress.bench.num_nodes
+    corrupted, reached, skips = stress.figures()
+    least_reached, least_skips = (floor * episodes // EPISODES[nodes] for floor in FLOORS[nodes])
+    assert reached >= least_reached and 2 * reached > corrupted, \
+        f"stimulus: {reached} of {corrupted} corrupted compare PATTERNs reach an unknown response bit, " \
+        f"at least {least_reached} and more than half expected"
+    assert skips >= least_skips, \
+        f"stimulus: {skips} resync skips of an alias by its length, at least {least_skips} expected"
 
 
 @cocotb.test()
