@@ -469,7 +469,15 @@ headers with a good CRC-8 (design review C17), some with the length that the
 geometry gives, a lone header with a format error or a wrong fixed length is
 followed by a header with a bad CRC-8 (C22), and a compare PATTERN or FLUSH
 that fails its CRC-16 cares for every response bit, unknown ones included,
-with random expected bits.
+with random expected bits. Such a corrupted compare PATTERN follows a pattern
+that captures, behind a MASK that opens the chains of every compare node, so
+that it meets the unknown cells of the capture. Lost MASK, PATTERN or FLUSH
+headers are followed at once by an alias with the length that the geometry
+gives, which the head skips in resync, in alias faults and ahead of CONFIG and
+discard-unload PATTERNs. Each seed counts the corrupted compare PATTERNs that
+reach an unknown response bit and the resync skips of an alias, prints both
+and fails below a floor (more than half of the corrupted compare PATTERNs,
+and a floor of skips per set).
 
 The tester learns what was lost only from what comes back. A packet of the
 set whose own trailer does not return with COMMIT is lost, and so are the
