@@ -642,7 +642,9 @@ Mutants
 deliberate test bugs, applied to a copy of the tree, never to the product.
 ``make mutants`` runs each on its copy; a mutant is killed when one of its
 tests fails on a check (an error of the test environment, such as a missing
-file, is no kill). A row whose test column reads ``equivalent:`` is settled by
+file, is no kill). A test column may name one cocotb test of its module as
+``cocotb:NAME``. Only that test then runs, and the mutant is killed only if it
+fails. A row whose test column reads ``equivalent:`` is settled by
 the proof it names instead: M26 (the reset value of the MBIST update data,
 which is read only after an update has loaded it) is proved equivalent to
 ``fr_mbist`` by eqy (``formal/mutants``, sby strategy with bitwuzla, depth 3),
