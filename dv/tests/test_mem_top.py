@@ -869,7 +869,9 @@ async def test_program_with_reload(dut):
     await jtag.write_fields(SEG_MBIST, [(0, 1, 1)], settle=24)
     await wait_level(dut.sts_mbist_busy, 1, 4000, "START during a PROGRAM alone was not taken")
     started = bench.cycle()
-    await wait_level(dut.sts_mbist_busy, 0, 40000, "the run during PROGRAM never ended")
+    # the bound of bench.run(), so that the default memory list gets its longer steps
+    limit = 2 * mm.run_cycles(bench.mems, bench.elements) + 40000
+    await wait_level(dut.sts_mbist_busy, 0, limit, "the run during PROGRAM never ended")
     value = await jtag.read_seg(SEG_MBIST)
     while field(await jtag.read_seg(SEG_FUSE), 14, 1):
         await clk_time(2000)
