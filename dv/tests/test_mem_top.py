@@ -927,7 +927,7 @@ async def test_program_with_reload(dut):
     if early:
         problems.append(f"MBIST started during PROGRAM with RELOAD, at cycles {early}")
     if late:
-        await wait_level(dut.sts_mbist_busy, 0, 40000, "the run after PROGRAM with RELOAD never ended")
+        await wait_level(dut.sts_mbist_busy, 0, limit, "the run after PROGRAM with RELOAD never ended")
     value = await jtag.read_seg(SEG_MBIST)
     if not late:
         problems += bench.check_mbist(value, "after the refused STARTs: ")
@@ -979,7 +979,7 @@ async def test_program_with_reload(dut):
                        SEG_FUSE: set_field(jtag.shadow[SEG_FUSE], 0, 2, 0b11)})
     await jtag.idle(24)
     await wait_level(dut.sts_mbist_busy, 1, 4000, "START sent with PROGRAM and RELOAD did not run")
-    await wait_level(dut.sts_mbist_busy, 0, 40000, "the run sent with PROGRAM and RELOAD never ended")
+    await wait_level(dut.sts_mbist_busy, 0, limit, "the run sent with PROGRAM and RELOAD never ended")
     value = await jtag.read_seg(SEG_MBIST)
     fuse = await jtag.read_seg(SEG_FUSE)
     bench.fail_logs = bench.model.run(bench.elements, bench.background)
