@@ -91,13 +91,13 @@ Python packages and ccache are pinned in `.ci/run`.
 | `make test` | the cocotb tests on Verilator (`python3 -m pytest dv/tests`), with line, branch and cover-point coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 percent of lines or branches or on an unhit cover point of the verification plan |
 | `make formal` | the SymbiYosys tasks that CI runs (`formal/Makefile`) |
-| `make mutants` | applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, longest first, stopping at the first failure; these are deliberate test bugs, never part of the product |
+| `make mutants` | applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, longest first, stopping at the first failure; a row may name the one cocotb test that kills it (`cocotb:NAME`), and then only that test runs and must fail; these are deliberate test bugs, never part of the product |
 | `make regression` | the memory top tests on the default memory list in all three memory builds, and the gate-level tests of the reduced top in Icarus (`test_gate_level`, about 20 minutes); run it before a release and after any change to the MBIST, collar, BIRA or fuse RTL or to the memory list (CI runs the memory tests on a small list and one March run on the default list) |
 | `make formal-long` | the fuse cover task, which takes about 10 minutes to reach a program pulse; outside CI |
 | `make model` | the Murphi packet protocol model (needs `rumur`) |
 | `make synth` | every unit and the whole `fr_top` by one recipe, with a summary table |
 | `make pnr` | places and routes every unit with the OpenROAD flow (`FLOW_HOME` set), unit by unit from one config and SDC because the whole design is about 80,000 cells; outside CI, before a release (several hours) |
-| `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants (formal runs beside the test stage on a quarter of the jobs), and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
+| `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants (formal runs beside the test and mutant stages on a quarter of the jobs, at a lower priority below four jobs), and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
 
 The test command is `make test`.
 
@@ -119,21 +119,20 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Item | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,176 cells, 223 ps slack | `make synth` |
-| Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 668 cells, 441 ps slack | `make synth` |
+| Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit (smallest 223 ps, `fr_node`); whole `fr_top` 220 ps | `make synth` |
-| Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1 | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.73 to 99.85 percent, seed 11 (F = 125) 97.39; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.84 to 93.51. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 223 ps, `fr_node`); missed by the whole `fr_top` at 182 ps, on a `fr_bira` group 1 allocator path that gives 238 ps in `fr_bira` alone | `make synth` |
+| Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 93.10 percent of lines and 95.18 percent of branches, every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path): 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | Full `.ci/run` of this revision from a clean clone with an empty HOME on all 8 cores (`JOBS=8`, machine otherwise idle): 21.8 minutes, 149 passed, 0 failed (lint 18 s, elab 11 s, `make test` 794 s with 144 passed and 7 expected failures, coverage 4 s, formal 534 s beside the test stage, mutants 441 s); the build folder ended at 1.2 GB. The revision before, with formal after the test stage, took 33.8 minutes (`make test` 1,001 s, formal 472 s, mutants 468 s). The sum of the test items' times is 6,855 s. A 2-job run of this revision was not made; earlier revisions with fewer tests took 63.1 and 66.6 minutes | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a machine busy with other builds, empty HOME, on the revision before release 1.0: 101.6 minutes, 149 passed, 0 failed (lint 44 s, elab 35 s, `make test` 4,006 s with formal beside it for 1,719 s, mutants 1,965 s), which misses the bound. Mutants that run only their killing cocotb test, formal beside the mutant stage as well, three capture patterns per efficiency seed, a table CRC-16 in the model and one build fewer were added after it; a 2-job run of release 1.0 was still in its test stage after 72 minutes when this was written, so the bound is not confirmed. 8 jobs: 21.8 minutes on an idle machine two revisions before release 1.0; not measured since | `bash .ci/run` |
 
-`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_cap`,
-`fr_tap`, `fr_fuse`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision; the other
-three units have not changed since their figures were taken:
+`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_coll` and `fr_top` were
+synthesized on the RTL of release 1.0, and the other units on earlier revisions with the same RTL:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
@@ -142,11 +141,11 @@ three units have not changed since their figures were taken:
 | `fr_cap` | default | 1,324 | 875 | 0 |
 | `fr_tap` | default | 5,371 | 1,159 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
-| `fr_coll` | 1,024 x 64, 2R2C | 668 | 441 | 0 |
+| `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,154 | 238 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
-| `fr_top` | default, whole design | 77,541 | 220 | 0 |
+| `fr_top` | default, whole design | 77,344 | 182 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
@@ -156,12 +155,12 @@ with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
 and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-`fr_host`, `fr_cap`, `fr_node`, `fr_fuse`, `fr_tap` and `fr_bira` were laid out on the RTL of this
-revision, `fr_coll`, `fr_grp` and `fr_mbist` on earlier revisions with the same RTL.
+Every unit was laid out on the RTL of release 1.0: `fr_coll` on the release revision itself, and
+the other eight on earlier revisions whose RTL of that unit is the same as the release's.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
-| `fr_coll` (1,024 x 64) | 668 / 1,212 | 365 / 483 | 15 / 9 |
+| `fr_coll` (1,024 x 64) | 638 / 1,174 | 355 / 461 | 27 / 29 |
 | `fr_grp` (group 1) | 393 / 962 | 763 / 1,092 | 10 / 21 |
 | `fr_cap` | 1,324 / 1,782 | 675 / 1,075 | 24 / 31 |
 | `fr_node` (per-core slot) | 2,176 / 2,713 | 267 / 382 | 19 / 33 |
@@ -183,6 +182,27 @@ synthesizes it to a gate netlist with `dv/core/fr_sample_core.tcl` in the build 
 netlists are not committed. Its 609 cubes come from the PODEM generator in `dv/tests/fr_atpg.py`
 and keep 2.24 percent care bits on average.
 
+## Release 1.0
+
+Release 1.0 holds every unit of the scan network and of the memory test-and-repair
+subsystem listed under Features, in the default build and the three reduced builds, with the tests,
+proofs, mutants and figures given above. Four targets are missed, each at its best figure:
+
+| Target | Requirement | Best figure | Measured by |
+| --- | --- | --- | --- |
+| Per-core slot | 1,200 cells or fewer | 2,176 cells | `make synth` |
+| `fr_bira`, group 1 | 6,000 cells or fewer (architecture budget) | 7,154 cells | `make synth` |
+| Bus efficiency with frames under 128 bits | at least 97 percent | bounded at F / 128: 88.86 to 93.54 percent on the six seeds with F of 114 to 120 bits | `make test` (`test_scan_efficiency`) |
+| Setup slack of the whole design | at least 188 ps | 182 ps (`fr_top`; every unit alone meets it) | `make synth` |
+
+The collar meets its limit at 638 cells. On the release revision `fr_coll` was laid out again (the
+RTL of the other units had not changed since their layout). `make regression` ran 26 items in 69
+minutes with three jobs on a shared machine, and 25 passed. The one that failed stopped at a fixed
+bound of 40,000 cycles in `test_program_with_reload`, which the longer runs of the default memory
+list exceed; with that bound set as for every other run, the case passed alone on the default list.
+The CI time with two jobs is not yet confirmed, so the tag `v1.0` waits for it. The known issues
+that remain at release are listed below.
+
 ## Known issues
 
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
@@ -197,8 +217,11 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   designs (9,151 before the second). The column bitmaps of the table with their votes and column
   searches take about 4,000 cells (the cell table is in the architecture document); a table that
   kept column indices instead of bitmaps would be far smaller, but the requirements fix bitmaps.
-- Collar area: 668 cells against 650 (`make synth`). The flat ABC mapping of this logic
-  moves between about 668 and 890 cells with harmless rewrites.
+- Whole-design setup slack: `fr_top` gives 182 ps against 188 in `make synth`, on the group 1
+  allocator path of `fr_bira` (table valid flags to the second row pick), which gives 238 ps when
+  `fr_bira` is synthesized alone and 220 ps in the `fr_top` of the revision before. The flat ABC
+  mapping of the whole design moves this path by tens of picoseconds; the layout of `fr_bira` meets
+  timing at both corners. The path is not pipelined further in this release.
 - Bus efficiency below 97 percent whenever F is 124 bits or less (seeds 1, 2, 4, 5, 7, 14 and
   no-compare seed 1, expected failures): the cores shift at most once per four cycles, which bounds
   the figure at F / 128.
@@ -210,33 +233,38 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - After a MASK, PATTERN or FLUSH header of the wrong length at a pad boundary, a waiting update
   waits for the claimed length or for the next header the head takes by length, normally the
   recovery CONFIG (design review C26, stated in the specification).
-- The memory stress sends no request into runs of 1,800 cycles or less, and nothing flags it (in
-  the regression seeds, seed 1 pass 3 and seed 2 pass 3). It also never checks the fuse REFUSED bit
-  after a refused PROGRAM or RELOAD; the refusal shows only as the absence of senses, repair-done
-  drops and pulses.
+- The memory stress models the top segment's REFUSED bit only as following the fuse segment's,
+  and a refused RELOAD cut by `rst_n` is read as refused only when the cut comes late enough in the
+  run (seeds 1, 3 and 4, not seed 2). A START or INS_WRITE never meets a run of 1,800 cycles or
+  less, because the generator draws such a program again.
 - Queued segment updates cross lowest segment first even when separate Update-DRs wrote them, so
   while the crossing is held (`rst_n` low or TCK stopped) they can cross out of scan order; a
   PROGRAM queued before a START then crosses after it and is refused. The specification states the
   order and tells the tester to wait on UPD_COUNT. The crossing pace of 6 TCK cycles per update
   holds for TCK at 50 MHz or slower only.
-- The TAP stress compares no drop counter, UNCONFIGURED or RESYNC bit while a packet burst runs,
-  sends no capture PATTERN (so the capture segment's BUSY, DEAD, TIMEOUT and fault bits stay 0),
-  and runs fault-free memories, so BIRA status is only untested or clean and PROGRAM burns nothing.
-  Its model checks the crossing bound with the 9-cycle status lag as slack, and the reload bound with
-  the image terms at their maximum, and no read has been shown to land in the short repair-chain
-  shift at a step end, where the fuse segment must not show BUSY.
-- In the scan stress only about one corrupted compare PATTERN in six reaches an unknown response
-  bit, because most masks hide the chains with X sources, and a resync skip by the exact length
-  after a hunt finds an alias happens only a few times per run.
+- The TAP stress checks the head state during a burst only against the order of the states the
+  packets pass through, not against when the pads took each word, and few reads fall inside a burst
+  (0 or 1 per seed show a state other than the burst's first and last). The capture bits are
+  checked for order, not for cycle timing. PROGRAM burns fuses on seeds 2, 3 and 4 only; on seeds 1,
+  5 and 6 no PROGRAM found a changed repair. Its aim at the repair-chain shift reads an internal
+  net of `fr_top` (`rc_shift`). Its model checks the crossing bound with the 9-cycle status lag as
+  slack, and the reload bound with the image terms at their maximum. Plans it cannot model (a START
+  with a new repair during a programming pass, `rst_n` during a programming pass, a PULSE outside 10
+  to 40 cycles) are drawn again.
+- The 16-node scan stress seeds send few corrupted compare PATTERNs (1 to 8 per seed), and the
+  lost-packet rounds ahead of a CONFIG or a discard-unload PATTERN are made-up packets rather than
+  the tester's own.
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 2 jobs was not timed on this revision. The test items alone sum to 6,855 s in the 8-job
-  run, so the 100-minute bound with 2 jobs is not confirmed for it.
+- CI with 2 jobs: the revision before release 1.0 took 101.6 minutes, over the 100-minute bound,
+  and the run of release 1.0 after the cost changes had not finished when this was written, so the
+  bound is not confirmed. The 8-job time was not measured on release 1.0.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
-- The default-memory-list regression (`make regression`) has not been timed as a whole.
+- `make regression` took 69 minutes with three jobs on a shared machine; it was not timed on an
+  idle one.
