@@ -126,10 +126,10 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.10 percent of lines and 95.18 percent of branches on the revision before release 1.0 (not yet measured since), every cover point of the verification plan hit, 36 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.15 percent of lines and 95.18 percent of branches on release 1.0 (2-job CI run), every cover point of the verification plan hit, 35 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path), as run on the revision before release 1.0: 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a machine busy with other builds, empty HOME, on the revision before release 1.0: 101.6 minutes, 149 passed, 0 failed (lint 44 s, elab 35 s, `make test` 4,006 s with formal beside it for 1,719 s, mutants 1,965 s), which misses the bound. Mutants that run only their killing cocotb test, formal beside the mutant stage as well, three capture patterns per efficiency seed, a table CRC-16 in the model and one build fewer were added after it; a 2-job run of release 1.0 was still in its test stage after 72 minutes when this was written, so the bound is not confirmed. 8 jobs: 21.8 minutes on an idle machine two revisions before release 1.0; not measured since | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a machine busy with other builds, empty HOME, on the revision before release 1.0: 101.6 minutes, 149 passed, 0 failed (lint 44 s, elab 35 s, `make test` 4,006 s with formal beside it for 1,719 s, mutants 1,965 s), which misses the bound. Mutants that run only their killing cocotb test, formal beside the mutant stage as well, three capture patterns per efficiency seed, a table CRC-16 in the model and one build fewer were added after it; a 2-job run of release 1.0 passed its test stage in 4,165 s (144 passed, 7 expected failures, formal beside it and done before the mutants) and lint, elab and coverage in 80 s, and was in its mutant stage at 73 minutes when this was written, so the bound is not confirmed. 8 jobs: 21.8 minutes on an idle machine two revisions before release 1.0; not measured since | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_coll` and `fr_top` were
 synthesized on the RTL of release 1.0, and the other units on earlier revisions with the same RTL:
