@@ -35,8 +35,8 @@ Each reset may be applied alone.
        MBIST is idle, the fuse controller starts a reload, and every ``clk``
        side register of the segment network takes its reset value. While
        ``rst_n`` is low ``in_ready``, ``out_valid``, ``core_shift``,
-       ``cap_req``, ``otp_prog`` and ``otp_sense`` are low and ``scan_en`` is
-       high. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
+       ``core_se``, ``cap_req``, ``otp_prog`` and ``otp_sense`` are low,
+       ``scan_en`` is high and every ``core_mode`` is FUNCTIONAL. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
        in flight is delivered whole or lost, never half applied, and the update
        counter in the top segment tells which. Updates still queued on the TCK
        side wait and cross once ``rst_n`` is high. Status read from TCK shows
@@ -111,6 +111,15 @@ Top-level ports
      - out, in
      - 64 x NUM_NODES
      - Scan input and output of chain ``c`` of core ``n`` at bit ``64n + c``.
+   * - ``core_se``
+     - out
+     - NUM_NODES
+     - Scan enable of core ``n`` at bit ``n``: ``scan_en`` while node ``n`` is
+       enabled in its active configuration, else low (see Core wrapper).
+   * - ``core_mode``
+     - out
+     - 2 x NUM_NODES
+     - Wrapper mode of core ``n`` at ``[2n+1:2n]`` (see Core wrapper).
    * - ``cap_req``, ``cap_pulses``, ``cap_ack``
      - out, out, in
      - ND, 2 x ND, ND
@@ -287,7 +296,10 @@ first.
    * - 0
      - EN
      - node enabled; a disabled node is bypassed
-   * - 3:1
+   * - 2:1
+     - MODE
+     - wrapper mode of the core, any value (see Core wrapper)
+   * - 3
      - reserved
      - must be zero
    * - 8:4
@@ -306,8 +318,8 @@ first.
      - C
      - shifts per pattern, 1 to 65,535
 
-The host rejects a CONFIG when any of these holds: a reserved bit is set; a
-disabled node's word is not all zero; an enabled node has W of 0 or above 16
+The host rejects a CONFIG when any of these holds: the reserved bit is set; a
+disabled node's word has a bit set outside MODE; an enabled node has W of 0 or above 16
 or C of 0; in normal mode O is above W; in compare mode W is not I + 2 x O for
 some stimulus width I of at least 1, or the build has no compare; no node is
 enabled; or the PATTERN length ceil(N x F / 32) is above 65,535.
@@ -354,9 +366,10 @@ geometry words, so the returned CONFIG has the pad layout and length.
 
 From its header until its trailer a node is bypassed and holds no
 configuration, and only a trailer with COMMIT makes the new configuration
-active. The CONFIG also discards pending responses, sets every chain mask to 1
-and clears the pattern count, but leaves the sticky fail alone. The host keeps
-the same figures.
+active. The node's mode and scan-enable gate keep their old values until that
+trailer, as described under Core wrapper. The CONFIG also discards pending
+responses, sets every chain mask to 1 and clears the pattern count, but leaves
+the sticky fail alone. The host keeps the same figures.
 
 Frames and slots
 ~~~~~~~~~~~~~~~~
@@ -761,6 +774,220 @@ Bus efficiency
 Bus efficiency is measured at the head as payload bits divided by 32 times the
 ``clk`` cycles from the first header to the last trailer. Payload is every bit
 a node consumes: stimulus including warm-up, expected, mask and CONFIG bits.
+
+Core wrapper
+------------
+
+A core can be wrapped so that it is tested in isolation from its neighbours
+(inward test) or so that the wires between cores are tested with the cores
+left out (outward test). The wrapper, ``fr_wrap``, sits outside ``fr_top``
+around the core's functional ports, one per core, where the integrator places
+it. Its cells form 64 wrapper segments, and segment ``c`` is placed in front
+of core chain ``c``: ``core_si[64n + c]`` drives the wrapper's ``si[c]``, the
+wrapper's ``so[c]`` drives the scan input of chain ``c``, and the chain's scan
+output returns on ``core_so[64n + c]`` as before. A wrapped chain is simply
+longer, and the CONFIG shift count C of a wrapped core covers the segment and
+its chain.
+
+Wrapper cells are scan cells of the core. They take exactly the clock, shift
+strobe (``core_shift[n]``) and capture enable that the core's own chains take,
+so a segment and its chain always move together and no clock crossing is added.
+The wrapper holds no control state and has no reset. Its mode comes from
+``core_mode`` of its node.
+
+.. list-table:: ``fr_wrap`` parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_IN``
+     - 64
+     - functional inputs of the core, 1 to 512
+   * - ``NUM_OUT``
+     - 64
+     - functional outputs of the core, 1 to 512
+   * - ``SAFE_IN``
+     - all zero
+     - ``NUM_IN`` bits, the value each core input takes in OUTWARD and SAFE
+   * - ``SAFE_OUT``
+     - all zero
+     - ``NUM_OUT`` bits, the value each fabric output takes in INWARD and SAFE
+
+.. list-table:: ``fr_wrap`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the core's scan clock, the clock of its own chains
+   * - ``shift``
+     - in
+     - 1
+     - the core's shift strobe (``core_shift[n]`` in the tests)
+   * - ``capture``
+     - in
+     - 1
+     - the core's capture enable, as its own chains take it
+   * - ``mode``
+     - in
+     - 2
+     - ``core_mode[2n+1:2n]`` of the core's node
+   * - ``si``
+     - in
+     - 64
+     - segment scan inputs, from ``core_si[64n +: 64]``
+   * - ``so``
+     - out
+     - 64
+     - segment scan outputs, to the scan inputs of the core's chains
+   * - ``fabric_in``, ``core_in``
+     - in, out
+     - ``NUM_IN``
+     - a core input as driven by the fabric, and as the core sees it
+   * - ``core_out``, ``fabric_out``
+     - in, out
+     - ``NUM_OUT``
+     - a core output as the core drives it, and as the fabric sees it
+
+Modes
+~~~~~
+
+The mode is the 2-bit MODE field of the node's CONFIG word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MODE
+     - Name
+     - ``core_in``
+     - ``fabric_out``
+     - Input cells capture
+     - Output cells capture
+   * - 0
+     - FUNCTIONAL (reset)
+     - ``fabric_in``
+     - ``core_out``
+     - no
+     - no
+   * - 1
+     - INWARD
+     - input cell
+     - ``SAFE_OUT``
+     - no
+     - ``core_out``
+   * - 2
+     - OUTWARD
+     - ``SAFE_IN``
+     - output cell
+     - ``fabric_in``
+     - no
+   * - 3
+     - SAFE
+     - ``SAFE_IN``
+     - ``SAFE_OUT``
+     - no
+     - no
+
+The functional paths are combinational from ``mode``, ``fabric_in``,
+``core_out`` and the cells, with one multiplexer on each input and output.
+There is no update stage, so in OUTWARD the fabric outputs follow the output
+cells while they shift. That does no harm, because the cells that receive them
+capture only on a capture enable, after the last shift.
+
+Cells and segments
+~~~~~~~~~~~~~~~~~~
+
+Wrapper cell ``k``, for ``k`` from 0 to ``NUM_IN + NUM_OUT - 1``, is the input
+cell of input ``k`` when ``k < NUM_IN`` and otherwise the output cell of output
+``k - NUM_IN``. Cell ``k`` sits in segment ``k mod 64`` at depth ``k div 64``,
+so the segments differ in length by at most one cell. The cell at depth 0 of
+segment ``c`` takes ``si[c]``, the cell at depth ``d`` takes the cell at depth
+``d - 1`` of the same segment, and the deepest cell drives ``so[c]``. A segment
+with no cell passes ``si[c]`` to ``so[c]`` as a wire.
+
+Every cell acts on the rising edge of ``clk``:
+
+* with ``shift`` high it loads from the cell before it (or ``si[c]``);
+* otherwise, with ``capture`` high, it loads its functional value when the
+  mode makes it capture (``fabric_in`` for an input cell in OUTWARD,
+  ``core_out`` for an output cell in INWARD);
+* otherwise it holds.
+
+For example, a wrapper with ``NUM_IN`` of 66 and ``NUM_OUT`` of 3 has 69
+cells. Segments 0 and 1 hold input 0 then input 64, and input 1 then input 65;
+segments 2 to 4 hold input ``c`` then output ``c - 2``; segments 5 to 63 hold
+input ``c`` alone. Chains 0 to 4 of the core are then two cells longer than
+with no wrapper and the others one cell longer, and after a shift the output
+cell of output 1 holds what input 3's cell held before it.
+
+Mode and scan enable at the node
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each node holds its core's mode and the enable of its core's scan enable,
+``core_se[n] = scan_en & enabled``, where ``enabled`` is EN of the node's
+active configuration. A core left out of a test therefore keeps its scan
+enable low, and its own flops keep their functional state. Such a core must
+also sit in a clock domain that the capture sequence does not pulse, because
+``core_se`` does not stop its clock. A disabled node still drives its mode,
+so an idle core can be held SAFE while its neighbours are tested.
+
+The mode and the enable change only at two events:
+
+* At the committed trailer of a CONFIG, node ``n`` takes MODE and EN from its
+  CONFIG word. With the trailer at the ring input of node ``n`` in cycle
+  ``t``, both have their new values from cycle ``t + 1``, which at the ports is ``NUM_NODES - n`` cycles before the cycle in
+  which ``out_data`` carries the returned CONFIG trailer. From the CONFIG
+  header to that trailer the node keeps its old mode and enable.
+* While ``rst_n`` is low every ``core_mode`` is FUNCTIONAL (0) and every
+  ``core_se`` is low, and they stay so after the reset until the first
+  committed CONFIG.
+
+Nothing else changes them. A CONFIG that the head drops, for a CRC-16 failure
+or a broken rule, never reaches the nodes, so every mode stays as it was,
+and the head's unconfigured state (after such a drop, a hunt or a
+FORCE_UNCONFIGURED write) leaves the modes alone as well. A change of
+``core_se`` other than by reset always happens with ``scan_en`` high, because
+of the CONFIG rule that follows.
+
+CONFIG and capture
+~~~~~~~~~~~~~~~~~~
+
+The head forwards an accepted CONFIG only while ``fr_cap`` is idle: no capture
+sequence is running and none is armed. A capture is armed from the cycle after
+the head forwards a committed PATTERN trailer with the capture flag until the
+release of its sequence, and the sequence runs from ``cap_start`` until the
+release. A mode therefore never changes inside a capture, and a pattern whose
+capture is pending unloads under the mode it was captured in.
+
+The wait sits between the checks and the forwarding. The head stores and checks
+the CONFIG as before, and a CONFIG with a CRC-16 failure or a broken rule is
+dropped and counted at once, without waiting. An accepted CONFIG waits with its
+trailer still in the head. In the first cycle in which no capture is armed or
+running, at the earliest the cycle after the release, the head becomes
+configured with the new geometry and starts to send the CONFIG on the ring.
+While it waits the head takes no further pad word, so ``in_ready`` falls once
+the input queue is full, as it does while a CONFIG is sent. Pad framing, the
+drop counters and the trailer status bits are not changed by the wait, and a
+host or capture update that arrives meanwhile is applied, as under TCK updates
+of the host and capture segments, once the CONFIG has been sent and the ring
+is empty.
+
+Reset and leaving a test mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` returns every mode to FUNCTIONAL, as a wrapper reset does in IEEE
+1500 practice, and the wrapper cells keep their values because they have no
+reset. Leaving a test mode, by CONFIG or by reset, hands the core's outputs to
+the fabric with whatever the test left in the core. The SoC must therefore
+reset a tested core before its outputs are used. For example, ``rst_n`` in the
+middle of an inward pattern of core A makes A's outputs drive the fabric at
+once with A's half-shifted state, and they are only meaningful after A itself
+has been reset.
 
 Memory test and repair
 ----------------------
@@ -1639,6 +1866,10 @@ Requests that meet
    * - Host or capture update arriving in the cycle the pads give a header
      - That packet is in flight and is taken whole, without a pause, before
        the update.
+   * - CONFIG right behind a capture PATTERN
+     - The CONFIG is checked at once and forwarded only after the release, so
+       the modes change after the capture, and the next PATTERN unloads the
+       captured response.
    * - A drop at the head while an earlier packet's trailer is on the ring
      - DROPPED is set on the trailer of the next packet the head forwards,
        never on the earlier packet's trailer.
