@@ -531,6 +531,78 @@ case of the design review (status reads during a ``clk`` reset, updates
 queued at ``trst_n``, capture windows with dead domains, aliased headers
 during a hunt, updates that meet a header).
 
+Core wrapper
+~~~~~~~~~~~~
+
+``test_wrap_top.py`` runs on ``fr_wrap_tb``, a four-node top in which cores 1
+and 2 (A and B) are ``fr_wcore_model`` cores behind ``fr_wrap`` and nodes 0
+and 3 keep the plain core model. A has 40 inputs and 72 outputs and B the
+reverse, so each wrapper has 112 cells and its chains 0 to 47 are two cells
+longer than the core's own chains and the others one cell longer. Output
+``j`` of A drives input ``j`` of B and output ``j`` of B drives input ``j`` of
+A. These 112 wires pass through a fault table that the test fills, one
+stuck-at or bridge fault (or none) for each capture sequence. Each wrapper
+takes exactly the clock, shift strobe and capture enable of its core.
+
+The wrapped core model has the chains and capture function of the plain core
+model without X sources. Its inputs are XORed into the function and its
+outputs are small functions of its cells. It runs that function on every
+clock edge of its domain's capture pulses or of a free-running functional
+clock that the test switches on, as long as its ``core_se`` is low, and a
+clock edge with ``core_se`` high loads scan data and is counted. The
+transaction model mirrors the wrapped cores, their segments and the wires. It
+keeps the wrapper cells unknown until shifts fill them, because they have no
+reset, and solves seeds for wrapped chains like any other.
+
+A monitor on each wrapper counts the cycles in which a fabric output differs
+from SAFE_OUT in INWARD or SAFE, a core input differs from SAFE_IN in OUTWARD
+or SAFE, or a functional path in FUNCTIONAL is not a plain wire. It also
+counts a mode or scan enable that is set while ``rst_n`` is low, ``core_se``
+high with ``scan_en`` low, and a mode change while ``scan_en`` is low. A test
+fails on any count, and on a mode it uses in which no cycle was checked. The
+testbench logs every change of ``core_mode`` and ``core_se`` with its cycle,
+and the cycle of every returned word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_inward_functional_neighbour``
+     - DOMAIN_EN leaves out B's domain. A runs in INWARD and compare mode on
+       six patterns solved from cubes on all 40 input cells and 3 percent of
+       its core cells, with node 0 in the same patterns, while B, bypassed,
+       runs its function in every cycle. B's state afterwards must equal a
+       Python run of its function for the same number of cycles on A's
+       SAFE_OUT, with no shift and no clock edge under a high scan enable. A
+       defect planted in A then sets A's sticky fail as the model says
+   * - ``test_outward_wires``
+     - A and B in OUTWARD with the plain core of node 3 in the same patterns.
+       Three fault-free patterns, then one fault per capture: stuck-at 0 and
+       1 on each of the 112 wires and a bridge on each of the 111 pairs of
+       neighbouring wires, AND and OR in turn, each with stimulus solved to
+       drive the wire against the fault. Every returned word matches the
+       model of the faulty wires, the unload of every fault's capture differs
+       from the fault-free model and that of the fault-free patterns does not
+   * - ``test_mode_changes``
+     - eight CONFIGs, each right behind a capture PATTERN, take A and B
+       through all four modes and switch nodes on and off, with a CONFIG
+       that fails its CRC-16 and one with the reserved bit set among them.
+       Responses match the model, which captures under the mode in effect
+       before the CONFIG. Every change of a node's mode or scan enable comes
+       NUM_NODES - n cycles before its CONFIG's returned trailer, none comes
+       inside a capture, and the dropped CONFIGs change nothing
+   * - ``test_reset_mid_pattern``
+     - ``rst_n`` alone after seven shifts of an inward pattern of A. Every
+       mode is FUNCTIONAL and every scan enable low during the reset and
+       until the next CONFIG, A's chains hold the model's state after those
+       seven shifts and A's fabric outputs are at once the outputs of that
+       state. The next unload shows that the wrapper cells kept what the cut
+       pattern left in them
+   * - ``test_wrapper_model_layout``, ``test_wrapper_model_config_and_faults``
+     - the model alone: the specification's 66-input example, the MODE field
+       and CONFIG rules, and the fault functions
+
 Coverage
 --------
 

@@ -46,6 +46,13 @@ ST_RESYNC = 1 << 3
 ST_UNCONFIGURED = 1 << 4
 ST_CAP_FAULT = 1 << 5
 
+# wrapper modes, the MODE field of a CONFIG word
+FUNCTIONAL = 0
+INWARD = 1
+OUTWARD = 2
+SAFE = 3
+MODE_FIELD = 3 << 1
+
 # drop counters
 DROP_HDR_CRC = 0
 DROP_LENGTH = 1
@@ -134,7 +141,9 @@ class NodeConfig:
     compare: bool = False
     warmup: int = 0
     shifts: int = 0
+    # any non-zero value sets the reserved bit
     reserved: int = 0
+    mode: int = FUNCTIONAL
 
     @property
     def outputs(self):
@@ -145,25 +154,29 @@ class NodeConfig:
         return self.width - 2 * self.outputs if self.compare else self.width
 
     def encode(self):
-        return ((1 if self.enabled else 0) | (self.reserved & 7) << 1 | (self.width & 0x1F) << 4
-                | (self.outputs_code & 3) << 9 | (1 if self.compare else 0) << 11
+        return ((1 if self.enabled else 0) | (self.mode & 3) << 1 | (1 if self.reserved else 0) << 3
+                | (self.width & 0x1F) << 4 | (self.outputs_code & 3) << 9 | (1 if self.compare else 0) << 11
                 | (self.warmup & 0xF) << 12 | (self.shifts & 0xFFFF) << 16)
 
     @classmethod
     def decode(cls, word):
-        return cls(enabled=bool(word & 1), reserved=(word >> 1) & 7, width=(word >> 4) & 0x1F,
-                   outputs_code=(word >> 9) & 3, compare=bool((word >> 11) & 1),
+        return cls(enabled=bool(word & 1), mode=(word >> 1) & 3, reserved=(word >> 3) & 1,
+                   width=(word >> 4) & 0x1F, outputs_code=(word >> 9) & 3, compare=bool((word >> 11) & 1),
                    warmup=(word >> 12) & 0xF, shifts=(word >> 16) & 0xFFFF)
 
 
-def normal(width, shifts, warmup=0, outputs_code=None):
+def normal(width, shifts, warmup=0, outputs_code=None, mode=FUNCTIONAL):
     if outputs_code is None:
         outputs_code = min(3, max(0, width.bit_length() - 1))
-    return NodeConfig(True, width, outputs_code, False, warmup, shifts)
+    return NodeConfig(True, width, outputs_code, False, warmup, shifts, mode=mode)
 
 
-def compare(stimulus, outputs_code, shifts, warmup=0):
-    return NodeConfig(True, stimulus + 2 * (1 << outputs_code), outputs_code, True, warmup, shifts)
+def compare(stimulus, outputs_code, shifts, warmup=0, mode=FUNCTIONAL):
+    return NodeConfig(True, stimulus + 2 * (1 << outputs_code), outputs_code, True, warmup, shifts, mode=mode)
+
+
+def disabled(mode=FUNCTIONAL):
+    return NodeConfig(mode=mode)
 
 
 DISABLED = NodeConfig()
@@ -216,7 +229,7 @@ def config_reject_reason(configs, has_compare=True):
         if cfg.reserved:
             return "reserved"
         if not cfg.enabled:
-            if cfg.encode() != 0:
+            if cfg.encode() & ~MODE_FIELD:
                 return "disabled not zero"
             continue
         if cfg.width == 0 or cfg.width > MAX_SLOT or cfg.shifts == 0:
@@ -521,6 +534,9 @@ class Core:
         return out
 
     def capture(self):
+        self._take(*self._next_state())
+
+    def _next_state(self):
         length = self.length
         cells, unknown = self.cells, self.unknown
         new_cells, new_unknown = [], []
@@ -528,19 +544,227 @@ class Core:
             a, ax = cells[i], unknown[i]
             b = _rotate_down(cells[(i + 1) % length], 1)
             bx = _rotate_down(unknown[(i + 1) % length], 1)
-            d = _rotate_down(cells[(i + 3) % length], 5)
-            dx = _rotate_down(unknown[(i + 3) % length], 5)
-            e = _rotate_down(cells[i], 17)
-            ex = _rotate_down(unknown[i], 17)
-            product = d & e
-            product_x = (dx & (e | ex)) | (ex & (d | dx))
+            product, product_x = _and(cells[(i + 3) % length], unknown[(i + 3) % length], 5, cells[i], unknown[i], 17)
             new_cells.append((a ^ b ^ product ^ self.constants[i]) & CHAIN_MASK)
             new_unknown.append((ax | bx | product_x) & CHAIN_MASK)
+        return new_cells, new_unknown
+
+    def _take(self, new_cells, new_unknown):
         for chain, cell in self.defects:
             new_cells[cell] ^= 1 << chain
         for chain, cell in self.x_sources:
             new_unknown[cell] |= 1 << chain
         self.cells, self.unknown = new_cells, new_unknown
+
+
+def _and(first, first_x, first_turn, second, second_x, second_turn):
+    """AND of two rotated cell words with its unknown bits: unknown when either side is unknown and the
+    other is not a known 0."""
+    d, dx = _rotate_down(first, first_turn), _rotate_down(first_x, first_turn)
+    e, ex = _rotate_down(second, second_turn), _rotate_down(second_x, second_turn)
+    return d & e, (dx & (e | ex)) | (ex & (d | dx))
+
+
+def _ones(count):
+    return (1 << count) - 1
+
+
+class WrappedCore(Core):
+    """Mirror of fr_wcore_model behind its fr_wrap.
+
+    Wrapper cell k sits in segment k mod 64 at depth k div 64, inputs first, and segment c is the front of
+    chain c. segment[d] bit c is the cell at depth d of segment c. Wrapper cells have no reset, so they start
+    unknown.
+    """
+
+    def __init__(self, index, length, num_in, num_out, safe_in=0, safe_out=0):
+        super().__init__(index, length)
+        self.x_sources = []
+        self.num_in = num_in
+        self.num_out = num_out
+        self.safe_in = safe_in & _ones(num_in)
+        self.safe_out = safe_out & _ones(num_out)
+        self.cell_count = num_in + num_out
+        self.depth = -(-self.cell_count // CHAINS)
+        self.present = [sum(1 << c for c in range(CHAINS) if d * CHAINS + c < self.cell_count)
+                        for d in range(self.depth)]
+        self.segment = [0] * self.depth
+        self.segment_unknown = list(self.present)
+
+    # layout
+    def segment_length(self, chain):
+        return sum((word >> chain) & 1 for word in self.present)
+
+    def chain_length(self, chain):
+        return self.segment_length(chain) + self.length
+
+    def wrapper_position(self, cell):
+        """(chain, position) of wrapper cell k on its wrapped chain, position 0 nearest the scan input."""
+        return cell % CHAINS, cell // CHAINS
+
+    def core_position(self, chain, cell):
+        return chain, self.segment_length(chain) + cell
+
+    def chain_cell(self, chain, position):
+        """(value, unknown) of a cell by its wrapped chain position."""
+        length = self.segment_length(chain)
+        if position < length:
+            return (self.segment[position] >> chain) & 1, (self.segment_unknown[position] >> chain) & 1
+        return (self.cells[position - length] >> chain) & 1, (self.unknown[position - length] >> chain) & 1
+
+    def load(self, contents):
+        super().load(contents)
+        self.segment = [0] * self.depth
+        self.segment_unknown = list(self.present)
+
+    # wrapper cells as one value, bit k for cell k
+    def wrapper_cells(self):
+        value = unknown = 0
+        for d in range(self.depth):
+            value |= self.segment[d] << (CHAINS * d)
+            unknown |= self.segment_unknown[d] << (CHAINS * d)
+        return value, unknown
+
+    def set_wrapper_cells(self, value, unknown=0):
+        self.segment = [(value >> (CHAINS * d)) & self.present[d] for d in range(self.depth)]
+        self.segment_unknown = [(unknown >> (CHAINS * d)) & self.present[d] for d in range(self.depth)]
+
+    def input_cells(self):
+        value, unknown = self.wrapper_cells()
+        return value & _ones(self.num_in), unknown & _ones(self.num_in)
+
+    def output_cells(self):
+        value, unknown = self.wrapper_cells()
+        return (value >> self.num_in) & _ones(self.num_out), (unknown >> self.num_in) & _ones(self.num_out)
+
+    # scan
+    def shift(self, scan_in, scan_in_unknown=0):
+        if not self.depth:
+            return super().shift(scan_in, scan_in_unknown)
+        last = self.present[-1]
+        if self.depth > 1:
+            into = (self.segment[-1] & last) | (self.segment[-2] & ~last)
+            into_x = (self.segment_unknown[-1] & last) | (self.segment_unknown[-2] & ~last)
+        else:
+            into = (self.segment[0] & last) | (scan_in & ~last)
+            into_x = (self.segment_unknown[0] & last) | (scan_in_unknown & ~last)
+        self.segment = [scan_in & self.present[0]] + [self.segment[d - 1] & self.present[d]
+                                                      for d in range(1, self.depth)]
+        self.segment_unknown = [scan_in_unknown & self.present[0]] + [
+            self.segment_unknown[d - 1] & self.present[d] for d in range(1, self.depth)]
+        return super().shift(into & CHAIN_MASK, into_x & CHAIN_MASK)
+
+    # functional ports; output j = 64g + c and input j = 64g + c belong to chain c
+    def core_out(self):
+        length = self.length
+        value = unknown = 0
+        for g in range(-(-self.num_out // CHAINS)):
+            first = (5 * g + 1) % length
+            second = (5 * g + 8) % length
+            third = (5 * g + 13) % length
+            product, product_x = _and(self.cells[second], self.unknown[second], 7,
+                                      self.cells[third], self.unknown[third], 29)
+            value |= (self.cells[first] ^ product) << (CHAINS * g)
+            unknown |= (self.unknown[first] | product_x) << (CHAINS * g)
+        return value & _ones(self.num_out), unknown & _ones(self.num_out)
+
+    def core_in(self, mode, fabric_in=0, fabric_unknown=0):
+        if mode == FUNCTIONAL:
+            return fabric_in & _ones(self.num_in), fabric_unknown & _ones(self.num_in)
+        if mode == INWARD:
+            return self.input_cells()
+        return self.safe_in, 0
+
+    def fabric_out(self, mode):
+        if mode == FUNCTIONAL:
+            return self.core_out()
+        if mode == OUTWARD:
+            return self.output_cells()
+        return self.safe_out, 0
+
+    def capture(self, mode=FUNCTIONAL, fabric_in=0, fabric_unknown=0):
+        """One clock edge with the scan enable low: the core's function, and the wrapper cells that the mode
+        makes capture."""
+        core_in, core_in_x = self.core_in(mode, fabric_in, fabric_unknown)
+        core_out, core_out_x = self.core_out()
+        new_cells, new_unknown = self._next_state()
+        for g in range(-(-self.num_in // CHAINS)):
+            position = (3 * g + 4) % self.length
+            new_cells[position] ^= (core_in >> (CHAINS * g)) & CHAIN_MASK
+            new_unknown[position] |= (core_in_x >> (CHAINS * g)) & CHAIN_MASK
+        self._take(new_cells, new_unknown)
+        value, unknown = self.wrapper_cells()
+        if mode == INWARD:
+            keep = _ones(self.num_in)
+            value = (value & keep) | core_out << self.num_in
+            unknown = (unknown & keep) | core_out_x << self.num_in
+        elif mode == OUTWARD:
+            keep = ~_ones(self.num_in)
+            value = (value & keep) | (fabric_in & _ones(self.num_in))
+            unknown = (unknown & keep) | (fabric_unknown & _ones(self.num_in))
+        self.set_wrapper_cells(value, unknown)
+
+
+# fabric
+
+STUCK_0 = 1
+STUCK_1 = 2
+BRIDGE_AND = 3
+BRIDGE_OR = 4
+
+
+@dataclass
+class WireFault:
+    kind: int
+    wire: int
+    other: int = 0
+
+
+class CrossWires:
+    """Fabric between two wrapped cores: output j of core a drives input j of core b (wires 0 up), and
+    output j of core b drives input j of core a (wires from a's output count up). faults lists one fault
+    (or None) per capture sequence, in order, and no fault applies after the list."""
+
+    def __init__(self, a, b, a_to_b, b_to_a):
+        self.a = a
+        self.b = b
+        self.a_to_b = a_to_b
+        self.b_to_a = b_to_a
+        self.wires = a_to_b + b_to_a
+        self.faults = []
+        self.sequence = 0
+
+    def fault(self):
+        return self.faults[self.sequence] if self.sequence < len(self.faults) else None
+
+    def inputs(self, outputs):
+        """outputs: {core: (value, unknown)} of the fabric outputs; returns the fabric inputs the same way."""
+        (a_value, a_x), (b_value, b_x) = outputs[self.a], outputs[self.b]
+        value = (a_value & _ones(self.a_to_b)) | (b_value & _ones(self.b_to_a)) << self.a_to_b
+        unknown = (a_x & _ones(self.a_to_b)) | (b_x & _ones(self.b_to_a)) << self.a_to_b
+        value, unknown = apply_fault(self.fault(), value, unknown)
+        return {self.b: (value & _ones(self.a_to_b), unknown & _ones(self.a_to_b)),
+                self.a: (value >> self.a_to_b, unknown >> self.a_to_b)}
+
+
+def apply_fault(fault, value, unknown):
+    if fault is None:
+        return value, unknown
+    w, o = fault.wire, fault.other
+    if fault.kind in (STUCK_0, STUCK_1):
+        bit = 1 if fault.kind == STUCK_1 else 0
+        return (value & ~(1 << w)) | bit << w, unknown & ~(1 << w)
+    first, second = (value >> w) & 1, (value >> o) & 1
+    first_x, second_x = (unknown >> w) & 1, (unknown >> o) & 1
+    if fault.kind == BRIDGE_AND:
+        bit = first & second
+        bit_x = (first_x & (second | second_x)) | (second_x & (first | first_x))
+    else:
+        bit = first | second
+        bit_x = (first_x & (second_x | (second ^ 1))) | (second_x & (first_x | (first ^ 1)))
+    value = (value & ~(1 << w) & ~(1 << o)) | bit << w | bit << o
+    unknown = (unknown & ~(1 << w) & ~(1 << o)) | bit_x << w | bit_x << o
+    return value, unknown
 
 
 # nodes
@@ -595,6 +819,7 @@ class ScanModel:
         self.cores = [Core(n, chain_len) for n in range(num_nodes)]
         self.domain_pulses = [1] * num_domains
         self.domain_captures = [True] * num_domains
+        self.fabric = None
         self.reset()
 
     # host state
@@ -857,12 +1082,37 @@ class ScanModel:
         nbits = len(payload) * WORD_BITS
         return pack_bits(stream_out, nbits), pack_bits(unknown_out, nbits)
 
+    def wrap(self, node, num_in, num_out, safe_in=0, safe_out=0):
+        """Put core node behind a wrapper."""
+        self.cores[node] = WrappedCore(node, self.chain_len, num_in, num_out, safe_in, safe_out)
+        return self.cores[node]
+
+    def mode(self, node):
+        return self.nodes[node].config.mode
+
+    def core_enabled(self, node):
+        return self.nodes[node].config.enabled
+
     def capture(self):
-        for n, core in enumerate(self.cores):
+        # Every domain's pulse p comes in the same cycle, so the fabric outputs that a pulse captures are those
+        # before it.
+        pulses = []
+        for n in range(self.num_nodes):
             domain = n % self.num_domains
-            if self.domain_captures[domain]:
-                for _ in range(self.domain_pulses[domain]):
+            pulses.append(self.domain_pulses[domain] if self.domain_captures[domain] else 0)
+        for pulse in range(max(pulses, default=0)):
+            wrapped = {n: core for n, core in enumerate(self.cores) if isinstance(core, WrappedCore)}
+            outputs = {n: core.fabric_out(self.mode(n)) for n, core in wrapped.items()}
+            inputs = self.fabric.inputs(outputs) if self.fabric else {}
+            for n, core in enumerate(self.cores):
+                if pulses[n] <= pulse:
+                    continue
+                if n in wrapped:
+                    core.capture(self.mode(n), *inputs.get(n, (0, _ones(core.num_in))))
+                else:
                     core.capture()
+        if self.fabric:
+            self.fabric.sequence += 1
 
     # stream helpers
     def config_packet(self, configs):

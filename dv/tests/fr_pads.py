@@ -382,15 +382,17 @@ def run_module(build_dir, toplevel, module, seed=1, testcase=None, extra_env=Non
 SCAN_MEM_LIST = [0x0008_2010, 0x0208_2010, 0x0408_2010, 0x0608_2010]
 
 
-def run_cocotb(module, name, num_nodes=16, build="default", testcase=None, chain_len=16, seed=1):
-    """Build fr_tb and run one cocotb module; fails when any cocotb test fails."""
+def run_cocotb(module, name, num_nodes=16, build="default", testcase=None, chain_len=16, seed=1,
+               toplevel="fr_tb", sources=("dv/tb/fr_tb.sv",), parameters=None):
+    """Build a scan testbench (fr_tb unless told) and run one cocotb module; fails when any cocotb test fails."""
     mem_list = sum(entry << (32 * index) for index, entry in enumerate(SCAN_MEM_LIST))
-    build_dir = fr_runner.build(name, "fr_tb", build=build, extra_sources=["dv/tb/fr_tb.sv"],
+    build_dir = fr_runner.build(name, toplevel, build=build, extra_sources=list(sources),
                                 parameters={"NUM_NODES": num_nodes, "CHAIN_LEN": chain_len,
-                                            "NUM_MEMS": len(SCAN_MEM_LIST), "MEM_LIST": f"512'h{mem_list:0128x}"})
+                                            "NUM_MEMS": len(SCAN_MEM_LIST), "MEM_LIST": f"512'h{mem_list:0128x}",
+                                            **(parameters or {})})
     # a list of cocotb tests would make a results file name too long, so it gets a short label
     label = f"{module}_selected" if isinstance(testcase, (list, tuple)) and len(testcase) > 1 else None
-    fr_runner.run_checked(build_dir, "fr_tb", module, seed=seed, testcase=testcase, label=label,
+    fr_runner.run_checked(build_dir, toplevel, module, seed=seed, testcase=testcase, label=label,
                           extra_env={"FR_NUM_NODES": str(num_nodes), "FR_CHAIN_LEN": str(chain_len),
                                      "FR_BUILD_NAME": build})
 

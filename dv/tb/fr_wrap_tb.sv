@@ -1,0 +1,393 @@
+// Wrapper testbench: fr_top with two wrapped cores wired to each other, plain cores on the other nodes
+module fr_wrap_tb #(
+    parameter NUM_NODES = 4,
+    parameter NUM_DOMAINS = 4,
+    parameter CHAIN_LEN = 16,
+    parameter NUM_MEMS = 4,
+    parameter [32*16-1:0] MEM_LIST = {32 * 16{1'b0}},
+    parameter CORE_A = 1,
+    parameter CORE_B = 2,
+    // wires from A's outputs to B's inputs, and back
+    parameter A_TO_B = 72,
+    parameter B_TO_A = 40,
+    parameter [B_TO_A-1:0] SAFE_IN_A = {B_TO_A{1'b0}},
+    parameter [A_TO_B-1:0] SAFE_OUT_A = {A_TO_B{1'b0}},
+    parameter [A_TO_B-1:0] SAFE_IN_B = {A_TO_B{1'b0}},
+    parameter [B_TO_A-1:0] SAFE_OUT_B = {B_TO_A{1'b0}}
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    output wire                    in_valid,
+    output wire                    in_ready,
+    output wire [            31:0] in_data,
+    output wire                    out_valid,
+    output wire [            31:0] out_data,
+    input  wire [    NUM_MEMS-1:0] mem_en,
+    input  wire [    NUM_MEMS-1:0] mem_we,
+    input  wire [ 13*NUM_MEMS-1:0] mem_addr,
+    input  wire [144*NUM_MEMS-1:0] mem_wdata,
+    output wire [144*NUM_MEMS-1:0] mem_rdata,
+    input  wire                    tck,
+    input  wire                    trst_n,
+    input  wire                    tms,
+    input  wire                    tdi,
+    output wire                    tdo,
+    output wire                    tdo_en,
+    output wire                    scan_en,
+    output wire                    sts_repair_done,
+    output wire                    sts_mbist_busy,
+    output wire                    sts_mbist_fail,
+    output wire                    sts_scan_fail,
+    output wire                    sts_cap_fault
+);
+
+  localparam WIRES = A_TO_B + B_TO_A;
+
+  // wire faults
+  localparam FAULT_NONE = 0;
+  localparam FAULT_STUCK_0 = 1;
+  localparam FAULT_STUCK_1 = 2;
+  localparam FAULT_BRIDGE_AND = 3;
+  localparam FAULT_BRIDGE_OR = 4;
+
+  wire [     NUM_NODES-1:0] core_shift;
+  wire [  64*NUM_NODES-1:0] core_si;
+  wire [  64*NUM_NODES-1:0] core_so;
+  wire [     NUM_NODES-1:0] core_se;
+  wire [   2*NUM_NODES-1:0] core_mode;
+  wire [   NUM_DOMAINS-1:0] cap_req;
+  wire [ 2*NUM_DOMAINS-1:0] cap_pulses;
+  wire [   NUM_DOMAINS-1:0] cap_ack;
+  wire [   NUM_DOMAINS-1:0] capture_clock;
+  wire [               6:0] otp_addr;
+  wire [               4:0] otp_bit;
+  wire                      otp_prog;
+  wire                      otp_sense;
+  wire [              31:0] otp_rdata;
+
+  fr_top #(
+      .NUM_NODES  (NUM_NODES),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .NUM_MEMS   (NUM_MEMS),
+      .MEM_LIST   (MEM_LIST)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (in_valid),
+      .in_ready       (in_ready),
+      .in_data        (in_data),
+      .out_valid      (out_valid),
+      .out_data       (out_data),
+      .scan_en        (scan_en),
+      .core_shift     (core_shift),
+      .core_si        (core_si),
+      .core_so        (core_so),
+      .core_se        (core_se),
+      .core_mode      (core_mode),
+      .cap_req        (cap_req),
+      .cap_pulses     (cap_pulses),
+      .cap_ack        (cap_ack),
+      .mem_en         (mem_en),
+      .mem_we         (mem_we),
+      .mem_addr       (mem_addr),
+      .mem_wdata      (mem_wdata),
+      .mem_rdata      (mem_rdata),
+      .otp_addr       (otp_addr),
+      .otp_bit        (otp_bit),
+      .otp_prog       (otp_prog),
+      .otp_sense      (otp_sense),
+      .otp_rdata      (otp_rdata),
+      .tck            (tck),
+      .trst_n         (trst_n),
+      .tms            (tms),
+      .tdi            (tdi),
+      .tdo            (tdo),
+      .tdo_en         (tdo_en),
+      .sts_repair_done(sts_repair_done),
+      .sts_mbist_busy (sts_mbist_busy),
+      .sts_mbist_fail (sts_mbist_fail),
+      .sts_scan_fail  (sts_scan_fail),
+      .sts_cap_fault  (sts_cap_fault)
+  );
+
+  // clk cycles since time 0, shared by the logs below and the monitors
+  integer cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // functional clocks, set by the tests: the core's function runs in every cycle they are high
+  reg run_a = 1'b0;
+  reg run_b = 1'b0;
+
+  // Fault table, set by the tests: entry i applies during capture sequence i counted from the last
+  // restart, and no fault applies past fault_count.
+  reg [2:0] fault_kind[0:1023];
+  integer fault_wire[0:1023];
+  integer fault_other[0:1023];
+  integer fault_count = 0;
+  integer fault_sequence = 0;
+  reg fault_restart = 1'b0;
+  reg scan_en_q = 1'b1;
+
+  reg [2:0] kind_now;
+  integer wire_now;
+  integer other_now;
+  always @* begin
+    kind_now  = FAULT_NONE;
+    wire_now  = 0;
+    other_now = 0;
+    if (fault_sequence < fault_count) begin
+      kind_now  = fault_kind[fault_sequence];
+      wire_now  = fault_wire[fault_sequence];
+      other_now = fault_other[fault_sequence];
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_en_q <= scan_en;
+    if (fault_restart) begin
+      fault_sequence <= 0;
+      fault_restart  <= 1'b0;
+    end else if (rst_n && scan_en && !scan_en_q) fault_sequence <= fault_sequence + 1;
+  end
+
+  // fabric wires, A's outputs first
+  wire [  A_TO_B-1:0] a_fabric_out;
+  wire [  B_TO_A-1:0] b_fabric_out;
+  wire [   WIRES-1:0] wire_driven = {b_fabric_out, a_fabric_out};
+  reg  [   WIRES-1:0] wire_seen;
+  wire [  B_TO_A-1:0] a_fabric_in = wire_seen[WIRES-1:A_TO_B];
+  wire [  A_TO_B-1:0] b_fabric_in = wire_seen[A_TO_B-1:0];
+
+  always @* begin
+    wire_seen = wire_driven;
+    case (kind_now)
+      FAULT_STUCK_0: wire_seen[wire_now] = 1'b0;
+      FAULT_STUCK_1: wire_seen[wire_now] = 1'b1;
+      FAULT_BRIDGE_AND: begin
+        wire_seen[wire_now]  = wire_driven[wire_now] & wire_driven[other_now];
+        wire_seen[other_now] = wire_driven[wire_now] & wire_driven[other_now];
+      end
+      FAULT_BRIDGE_OR: begin
+        wire_seen[wire_now]  = wire_driven[wire_now] | wire_driven[other_now];
+        wire_seen[other_now] = wire_driven[wire_now] | wire_driven[other_now];
+      end
+      default: ;
+    endcase
+  end
+
+  // core A, its wrapper on exactly the core's clock, shift strobe and capture enable
+  wire              a_capture = capture_clock[CORE_A%NUM_DOMAINS] | run_a;
+  wire [      63:0] a_scan;
+  wire [B_TO_A-1:0] a_core_in;
+  wire [A_TO_B-1:0] a_core_out;
+
+  fr_wrap #(
+      .NUM_IN  (B_TO_A),
+      .NUM_OUT (A_TO_B),
+      .SAFE_IN (SAFE_IN_A),
+      .SAFE_OUT(SAFE_OUT_A)
+  ) u_wrap_a (
+      .clk       (clk),
+      .shift     (core_shift[CORE_A]),
+      .capture   (a_capture),
+      .mode      (core_mode[2*CORE_A+:2]),
+      .si        (core_si[64*CORE_A+:64]),
+      .so        (a_scan),
+      .fabric_in (a_fabric_in),
+      .core_in   (a_core_in),
+      .core_out  (a_core_out),
+      .fabric_out(a_fabric_out)
+  );
+
+  fr_wcore_model #(
+      .CHAIN_LEN (CHAIN_LEN),
+      .CORE_INDEX(CORE_A),
+      .NUM_IN    (B_TO_A),
+      .NUM_OUT   (A_TO_B)
+  ) u_core_a (
+      .clk     (clk),
+      .shift   (core_shift[CORE_A]),
+      .se      (core_se[CORE_A]),
+      .capture (a_capture),
+      .si      (a_scan),
+      .so      (core_so[64*CORE_A+:64]),
+      .core_in (a_core_in),
+      .core_out(a_core_out)
+  );
+
+  fr_wrap_monitor #(
+      .NUM_IN  (B_TO_A),
+      .NUM_OUT (A_TO_B),
+      .SAFE_IN (SAFE_IN_A),
+      .SAFE_OUT(SAFE_OUT_A)
+  ) u_monitor_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle),
+      .scan_en   (scan_en),
+      .se        (core_se[CORE_A]),
+      .mode      (core_mode[2*CORE_A+:2]),
+      .fabric_in (a_fabric_in),
+      .core_in   (a_core_in),
+      .core_out  (a_core_out),
+      .fabric_out(a_fabric_out)
+  );
+
+  // core B
+  wire              b_capture = capture_clock[CORE_B%NUM_DOMAINS] | run_b;
+  wire [      63:0] b_scan;
+  wire [A_TO_B-1:0] b_core_in;
+  wire [B_TO_A-1:0] b_core_out;
+
+  fr_wrap #(
+      .NUM_IN  (A_TO_B),
+      .NUM_OUT (B_TO_A),
+      .SAFE_IN (SAFE_IN_B),
+      .SAFE_OUT(SAFE_OUT_B)
+  ) u_wrap_b (
+      .clk       (clk),
+      .shift     (core_shift[CORE_B]),
+      .capture   (b_capture),
+      .mode      (core_mode[2*CORE_B+:2]),
+      .si        (core_si[64*CORE_B+:64]),
+      .so        (b_scan),
+      .fabric_in (b_fabric_in),
+      .core_in   (b_core_in),
+      .core_out  (b_core_out),
+      .fabric_out(b_fabric_out)
+  );
+
+  fr_wcore_model #(
+      .CHAIN_LEN (CHAIN_LEN),
+      .CORE_INDEX(CORE_B),
+      .NUM_IN    (A_TO_B),
+      .NUM_OUT   (B_TO_A)
+  ) u_core_b (
+      .clk     (clk),
+      .shift   (core_shift[CORE_B]),
+      .se      (core_se[CORE_B]),
+      .capture (b_capture),
+      .si      (b_scan),
+      .so      (core_so[64*CORE_B+:64]),
+      .core_in (b_core_in),
+      .core_out(b_core_out)
+  );
+
+  fr_wrap_monitor #(
+      .NUM_IN  (A_TO_B),
+      .NUM_OUT (B_TO_A),
+      .SAFE_IN (SAFE_IN_B),
+      .SAFE_OUT(SAFE_OUT_B)
+  ) u_monitor_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle),
+      .scan_en   (scan_en),
+      .se        (core_se[CORE_B]),
+      .mode      (core_mode[2*CORE_B+:2]),
+      .fabric_in (b_fabric_in),
+      .core_in   (b_core_in),
+      .core_out  (b_core_out),
+      .fabric_out(b_fabric_out)
+  );
+
+  // plain cores on the other nodes, node n in capture domain n mod NUM_DOMAINS
+  genvar n;
+  generate
+    for (n = 0; n < NUM_NODES; n = n + 1) begin : g_core
+      if (n != CORE_A && n != CORE_B) begin : g_plain
+        fr_core_model #(
+            .CHAIN_LEN (CHAIN_LEN),
+            .CORE_INDEX(n)
+        ) u_core (
+            .clk    (clk),
+            .shift  (core_shift[n]),
+            .si     (core_si[64*n+:64]),
+            .so     (core_so[64*n+:64]),
+            .capture(capture_clock[n%NUM_DOMAINS])
+        );
+      end
+    end
+  endgenerate
+
+  genvar d;
+  generate
+    for (d = 0; d < NUM_DOMAINS; d = d + 1) begin : g_domain
+      fr_clkctl_model u_clkctl (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (cap_req[d]),
+          .pulses (cap_pulses[2*d+:2]),
+          .ack    (cap_ack[d]),
+          .capture(capture_clock[d])
+      );
+    end
+  endgenerate
+
+  // cycle of every returned word, kept in step with the pad model's log
+  integer out_count = 0;
+  integer out_cycle[0:65535];
+  always @(posedge clk) begin
+    if (out_valid && rst_n) begin
+      out_cycle[out_count[15:0]] <= cycle;
+      out_count <= out_count + 1;
+    end
+  end
+
+  // per-node rules of the scan enables and modes, for the plain cores too
+  integer se_errors = 0;
+  integer reset_mode_errors = 0;
+  reg armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+    if (armed && |(core_se & ~{NUM_NODES{scan_en}})) se_errors <= se_errors + 1;
+    if (armed && !rst_n && (core_se !== {NUM_NODES{1'b0}} || core_mode !== {2 * NUM_NODES{1'b0}}))
+      reset_mode_errors <= reset_mode_errors + 1;
+  end
+
+  // Every change of core_mode, and of core_se with scan_en high in both cycles, with the first cycle
+  // of the new values. The tests clear the count.
+  integer change_count = 0;
+  integer change_cycle[0:1023];
+  reg [2*NUM_NODES-1:0] change_mode[0:1023];
+  reg [NUM_NODES-1:0] change_se[0:1023];
+  reg [2*NUM_NODES-1:0] mode_q = {2 * NUM_NODES{1'b0}};
+  reg [NUM_NODES-1:0] se_q = {NUM_NODES{1'b0}};
+  always @(posedge clk) begin
+    mode_q <= core_mode;
+    se_q   <= core_se;
+    if (armed && (core_mode != mode_q || (core_se != se_q && scan_en && scan_en_q))) begin
+      change_cycle[change_count[9:0]] <= cycle;
+      change_mode[change_count[9:0]] <= core_mode;
+      change_se[change_count[9:0]] <= core_se;
+      change_count <= change_count + 1;
+    end
+  end
+
+  fr_pad_model #(
+      .NUM_NODES  (NUM_NODES),
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_pads (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .in_data   (in_data),
+      .in_ready  (in_ready),
+      .out_valid (out_valid),
+      .out_data  (out_data),
+      .scan_en   (scan_en),
+      .core_shift(core_shift),
+      .cap_req   (cap_req),
+      .cap_pulses(cap_pulses)
+  );
+
+  fr_otp_model u_otp (
+      .clk  (clk),
+      .addr (otp_addr),
+      .bit_ (otp_bit),
+      .prog (otp_prog),
+      .sense(otp_sense),
+      .rdata(otp_rdata)
+  );
+
+endmodule
