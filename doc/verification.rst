@@ -569,13 +569,14 @@ and the cycle of every returned word.
    * - Test
      - Case
    * - ``test_inward_functional_neighbour``
-     - DOMAIN_EN leaves out B's domain. A runs in INWARD and compare mode on
-       six patterns solved from cubes on all 40 input cells and 3 percent of
-       its core cells, with node 0 in the same patterns, while B, bypassed,
-       runs its function in every cycle. B's state afterwards must equal a
-       Python run of its function for the same number of cycles on A's
-       SAFE_OUT, with no shift and no clock edge under a high scan enable. A
-       defect planted in A then sets A's sticky fail as the model says
+     - DOMAIN_EN leaves out B's domain and A's domain takes two pulses. A
+       runs in INWARD and compare mode on six patterns solved from cubes on
+       all 40 input cells and 3 percent of its core cells, with node 0 in the
+       same patterns, while B, bypassed, runs its function in every cycle.
+       B's state afterwards must equal a Python run of its function for the
+       same number of cycles on A's SAFE_OUT, with no shift and no clock edge
+       under a high scan enable. A defect planted in A then sets A's sticky
+       fail as the model says, and a FORCE_UNCONFIGURED write changes no mode
    * - ``test_outward_wires``
      - A and B in OUTWARD with the plain core of node 3 in the same patterns.
        Three fault-free patterns, then one fault per capture: stuck-at 0 and
@@ -590,10 +591,13 @@ and the cycle of every returned word.
        that fails its CRC-16 and one with the reserved bit set among them.
        Responses match the model, which captures under the mode in effect
        before the CONFIG. Every change of a node's mode or scan enable comes
-       NUM_NODES - n cycles before its CONFIG's returned trailer, none comes
-       inside a capture, and the dropped CONFIGs change nothing
+       NUM_NODES - n cycles before its CONFIG's returned trailer and at least
+       2 x NUM_NODES + 12 cycles after the capture request before it, which
+       is the earliest a CONFIG forwarded after the release can arrive. None
+       comes inside a capture, and the dropped CONFIGs change nothing
    * - ``test_reset_mid_pattern``
-     - ``rst_n`` alone after seven shifts of an inward pattern of A. Every
+     - ``rst_n`` alone after seven shifts of an inward pattern of A, with
+       random gaps on the pads. Every
        mode is FUNCTIONAL and every scan enable low during the reset and
        until the next CONFIG, A's chains hold the model's state after those
        seven shifts and A's fabric outputs are at once the outputs of that

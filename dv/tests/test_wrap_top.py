@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from fr_jtag import SEG_CAP, FrJtag, field
+from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field
 from fr_pads import ScanBench, run_cocotb
 from fr_scan_stimulus import with_expected, x_free_masks
 from model.fr_scan_model import (
@@ -29,9 +29,13 @@ SAFE_OUT_B = _SAFE.getrandbits(B_TO_A)
 WRAPPED_SHIFTS = 18
 MODE_NAMES = {FUNCTIONAL: "FUNCTIONAL", INWARD: "INWARD", OUTWARD: "OUTWARD", SAFE: "SAFE"}
 
-# capture segment
+# capture and host segments
 DOMAIN_EN = (40, 4)
+PULSES = (44, 8)
 CAP_PENDING = 61
+HOST_FORCE_UNCONFIGURED = 1 << 1
+HOST_PENDING = 56
+HOST_UNCONFIGURED = 57
 
 MONITOR_ERRORS = ("safe_out_errors", "safe_in_errors", "through_errors", "other_errors")
 TB_ERRORS = ("se_errors", "reset_mode_errors")
@@ -129,15 +133,19 @@ class WrapBench(ScanBench):
         offset = self.returned_at(index)
         return self.out[offset:offset + len(self.expected[index].words)]
 
-    async def set_domains(self, jtag, mask):
-        """DOMAIN_EN through the capture segment, applied while the scan path is quiet."""
-        await jtag.write_fields(SEG_CAP, [(*DOMAIN_EN, mask)], settle=16)
+    async def set_domains(self, jtag, mask, pulses):
+        """DOMAIN_EN and the pulse count of each domain through the capture segment, applied while the scan
+        path is quiet."""
+        code = sum((count - 1) << (2 * d) for d, count in enumerate(pulses))
+        await jtag.write_fields(SEG_CAP, [(*DOMAIN_EN, mask), (*PULSES, code)], settle=16)
         for _ in range(20):
             seen = await jtag.read_seg(SEG_CAP)
             if not field(seen, CAP_PENDING, 1):
                 break
-        assert field(seen, *DOMAIN_EN) == mask and not field(seen, CAP_PENDING, 1), f"capture segment {seen:016x}"
+        assert (field(seen, *DOMAIN_EN), field(seen, *PULSES), field(seen, CAP_PENDING, 1)) == (mask, code, 0), \
+            f"capture segment {seen:016x}"
         self.model.domain_captures = [bool(mask >> d & 1) for d in range(len(self.model.domain_captures))]
+        self.model.domain_pulses = list(pulses)
 
 
 def status_packet():
@@ -202,17 +210,18 @@ async def compare_set(bench, good, encoder, rng, patterns):
 
 @cocotb.test()
 async def test_inward_functional_neighbour(dut):
-    """Inward test of core A with compressed compare patterns while core B, bypassed and in a domain that
-    the capture sequence leaves out, runs its function in every cycle; B's state afterwards matches a
-    Python run of its function on A's safe outputs. Then a defect planted in A fails the compare."""
+    """Inward test of core A with compressed compare patterns and two capture pulses while core B, bypassed
+    and in a domain that the capture sequence leaves out, runs its function in every cycle; B's state
+    afterwards matches a Python run of its function on A's safe outputs. Then a defect planted in A fails the
+    compare, and a FORCE_UNCONFIGURED write leaves every mode alone."""
     bench = WrapBench(dut, seed=1)
     await bench.start()
     jtag = FrJtag(dut)
     await jtag.trst()
     rng = random.Random(1)
     model = bench.model
-    b_domain = CORE_B % len(model.domain_captures)
-    await bench.set_domains(jtag, 0xF & ~(1 << b_domain))
+    # B's domain is left out, and A's takes two pulses, so A's output cells capture twice
+    await bench.set_domains(jtag, 0xF & ~(1 << CORE_B), [1, 2, 1, 1])
 
     configs = [normal(8, 16, warmup=2), compare(8, 1, WRAPPED_SHIFTS, warmup=4, mode=INWARD), disabled(FUNCTIONAL),
                disabled(SAFE)]
@@ -268,6 +277,19 @@ async def test_inward_functional_neighbour(dut):
     dut._log.info(f"defect in core A reported as {status.words[1 + CORE_A]:08x}")
 
     bench.check_cores()
+
+    # the head's unconfigured state leaves the modes as they are
+    changes = len(bench.changes())
+    await jtag.write_seg(SEG_HOST, HOST_FORCE_UNCONFIGURED, settle=24)
+    seen = await jtag.read_seg(SEG_HOST)
+    assert field(seen, HOST_UNCONFIGURED, 1) and not field(seen, HOST_PENDING, 1), f"host segment {seen:016x}"
+    model.configured = False
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(status_packet())
+    await bench.quiet()
+    bench.check_modes()
+    assert len(bench.changes()) == changes, "a mode or scan enable changed with the head unconfigured"
+
     bench.check_timing()
     seen_cycles = bench.check_wrappers({CORE_A: [INWARD], CORE_B: [FUNCTIONAL]})
     dut._log.info(f"monitored cycles: {seen_cycles}")
@@ -480,7 +502,19 @@ async def test_mode_changes(dut):
         seen = node_timelines(changes, node)
         if seen != expected:
             problems.append(f"node {node}: changes (cycle, mode, se) {seen}, expected {expected}")
+
+        # The CONFIG leaves the head after the release, which comes 2p + 6 cycles after the requests with
+        # SETTLE, WINDOW and p of 1, and its trailer is 2 x NUM_NODES + 2 ring words behind its header.
+        requests = [cycle for cycle, _, _ in bench.request_log]
+        for cycle, _, _ in seen:
+            before = [r for r in requests if r < cycle]
+            if before and cycle < before[-1] + 8 + 2 * NUM_NODES + 4:
+                problems.append(f"node {node}: change in cycle {cycle}, request of the capture before it in "
+                                f"cycle {before[-1]}")
     assert not problems, "mode and scan-enable changes:\n  " + "\n  ".join(problems)
+    gaps = [cycle - max(r for r, _, _ in bench.request_log if r < cycle)
+            for cycle, _, _ in node_timelines(changes, CORE_A) if any(r < cycle for r, _, _ in bench.request_log)]
+    dut._log.info(f"core A's mode changes come {gaps} cycles after the capture request before them")
     dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers")
     bench.check_timing()
     bench.check_wrappers({CORE_A: [FUNCTIONAL, INWARD, OUTWARD, SAFE], CORE_B: [FUNCTIONAL, INWARD, OUTWARD, SAFE]})
@@ -510,7 +544,7 @@ async def test_reset_mid_pattern(dut):
     """rst_n alone in the middle of an inward pattern of core A: every mode is FUNCTIONAL during and after the
     reset until the next CONFIG, A drives the fabric at once with its half-shifted state, and the wrapper cells
     keep what the cut pattern left in them, which the next unload shows."""
-    bench = WrapBench(dut, seed=4)
+    bench = WrapBench(dut, seed=4, gaps=0.2)
     await bench.start()
     rng = random.Random(4)
     model = bench.model
