@@ -534,11 +534,13 @@ during a hunt, updates that meet a header).
 Core wrapper
 ~~~~~~~~~~~~
 
-``test_wrap_top.py`` runs on ``fr_wrap_tb``, a four-node top in which cores 1
-and 2 (A and B) are ``fr_wcore_model`` cores behind ``fr_wrap`` and nodes 0
-and 3 keep the plain core model. A has 40 inputs and 72 outputs and B the
+``test_wrap_top.py`` runs on ``fr_wrap_tb``, a four-node top in which cores 0,
+1 and 2 (C, A and B) are ``fr_wcore_model`` cores behind ``fr_wrap`` and node
+3 keeps the plain core model. A has 40 inputs and 72 outputs and B the
 reverse, so each wrapper has 112 cells and its chains 0 to 47 are two cells
-longer than the core's own chains and the others one cell longer. Output
+longer than the core's own chains and the others one cell longer. C has one
+input, tied high, and two outputs, so segments 3 to 63 of its wrapper are
+plain wires. Output
 ``j`` of A drives input ``j`` of B and output ``j`` of B drives input ``j`` of
 A. These 112 wires pass through a fault table that the test fills, one
 stuck-at or bridge fault (or none) for each capture sequence. Each wrapper
@@ -586,7 +588,7 @@ and the cycle of every returned word.
        model of the faulty wires, the unload of every fault's capture differs
        from the fault-free model and that of the fault-free patterns does not
    * - ``test_mode_changes``
-     - eight CONFIGs, each right behind a capture PATTERN, take A and B
+     - eight CONFIGs, each right behind a capture PATTERN, take A, B and C
        through all four modes and switch nodes on and off, with a CONFIG
        that fails its CRC-16 and one with the reserved bit set among them.
        Responses match the model, which captures under the mode in effect

@@ -723,14 +723,16 @@ class WireFault:
 class CrossWires:
     """Fabric between two wrapped cores: output j of core a drives input j of core b (wires 0 up), and
     output j of core b drives input j of core a (wires from a's output count up). faults lists one fault
-    (or None) per capture sequence, in order, and no fault applies after the list."""
+    (or None) per capture sequence, in order, and no fault applies after the list. tied holds the fixed
+    fabric inputs of other wrapped cores."""
 
-    def __init__(self, a, b, a_to_b, b_to_a):
+    def __init__(self, a, b, a_to_b, b_to_a, tied=None):
         self.a = a
         self.b = b
         self.a_to_b = a_to_b
         self.b_to_a = b_to_a
         self.wires = a_to_b + b_to_a
+        self.tied = dict(tied or {})
         self.faults = []
         self.sequence = 0
 
@@ -743,8 +745,10 @@ class CrossWires:
         value = (a_value & _ones(self.a_to_b)) | (b_value & _ones(self.b_to_a)) << self.a_to_b
         unknown = (a_x & _ones(self.a_to_b)) | (b_x & _ones(self.b_to_a)) << self.a_to_b
         value, unknown = apply_fault(self.fault(), value, unknown)
-        return {self.b: (value & _ones(self.a_to_b), unknown & _ones(self.a_to_b)),
-                self.a: (value >> self.a_to_b, unknown >> self.a_to_b)}
+        inputs = {node: (value, 0) for node, value in self.tied.items()}
+        inputs[self.b] = (value & _ones(self.a_to_b), unknown & _ones(self.a_to_b))
+        inputs[self.a] = (value >> self.a_to_b, unknown >> self.a_to_b)
+        return inputs
 
 
 def apply_fault(fault, value, unknown):

@@ -1,4 +1,5 @@
-// Wrapper testbench: fr_top with two wrapped cores wired to each other, plain cores on the other nodes
+// Wrapper testbench: fr_top with two wrapped cores wired to each other, a small wrapped core with a fixed
+// input and plain cores on the other nodes
 module fr_wrap_tb #(
     parameter NUM_NODES = 4,
     parameter NUM_DOMAINS = 4,
@@ -13,7 +14,13 @@ module fr_wrap_tb #(
     parameter [B_TO_A-1:0] SAFE_IN_A = {B_TO_A{1'b0}},
     parameter [A_TO_B-1:0] SAFE_OUT_A = {A_TO_B{1'b0}},
     parameter [A_TO_B-1:0] SAFE_IN_B = {A_TO_B{1'b0}},
-    parameter [B_TO_A-1:0] SAFE_OUT_B = {B_TO_A{1'b0}}
+    parameter [B_TO_A-1:0] SAFE_OUT_B = {B_TO_A{1'b0}},
+    // core C has fewer cells than segments
+    parameter CORE_C = 0,
+    parameter C_IN = 1,
+    parameter C_OUT = 2,
+    parameter [C_IN-1:0] SAFE_IN_C = {C_IN{1'b0}},
+    parameter [C_OUT-1:0] SAFE_OUT_C = {C_OUT{1'b0}}
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -291,11 +298,71 @@ module fr_wrap_tb #(
       .fabric_out(b_fabric_out)
   );
 
+  // core C, its fabric inputs set by the tests
+  reg  [ C_IN-1:0] c_fabric_in = {C_IN{1'b0}};
+  wire             c_capture = capture_clock[CORE_C%NUM_DOMAINS];
+  wire [     63:0] c_scan;
+  wire [ C_IN-1:0] c_core_in;
+  wire [C_OUT-1:0] c_core_out;
+  wire [C_OUT-1:0] c_fabric_out;
+
+  fr_wrap #(
+      .NUM_IN  (C_IN),
+      .NUM_OUT (C_OUT),
+      .SAFE_IN (SAFE_IN_C),
+      .SAFE_OUT(SAFE_OUT_C)
+  ) u_wrap_c (
+      .clk       (clk),
+      .shift     (core_shift[CORE_C]),
+      .capture   (c_capture),
+      .mode      (core_mode[2*CORE_C+:2]),
+      .si        (core_si[64*CORE_C+:64]),
+      .so        (c_scan),
+      .fabric_in (c_fabric_in),
+      .core_in   (c_core_in),
+      .core_out  (c_core_out),
+      .fabric_out(c_fabric_out)
+  );
+
+  fr_wcore_model #(
+      .CHAIN_LEN (CHAIN_LEN),
+      .CORE_INDEX(CORE_C),
+      .NUM_IN    (C_IN),
+      .NUM_OUT   (C_OUT)
+  ) u_core_c (
+      .clk     (clk),
+      .shift   (core_shift[CORE_C]),
+      .se      (core_se[CORE_C]),
+      .capture (c_capture),
+      .si      (c_scan),
+      .so      (core_so[64*CORE_C+:64]),
+      .core_in (c_core_in),
+      .core_out(c_core_out)
+  );
+
+  fr_wrap_monitor #(
+      .NUM_IN  (C_IN),
+      .NUM_OUT (C_OUT),
+      .SAFE_IN (SAFE_IN_C),
+      .SAFE_OUT(SAFE_OUT_C)
+  ) u_monitor_c (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle),
+      .scan_en   (scan_en),
+      .se        (core_se[CORE_C]),
+      .mode      (core_mode[2*CORE_C+:2]),
+      .fabric_in (c_fabric_in),
+      .core_in   (c_core_in),
+      .core_out  (c_core_out),
+      .fabric_out(c_fabric_out)
+  );
+
   // plain cores on the other nodes, node n in capture domain n mod NUM_DOMAINS
   genvar n;
   generate
     for (n = 0; n < NUM_NODES; n = n + 1) begin : g_core
-      if (n != CORE_A && n != CORE_B) begin : g_plain
+      if (n != CORE_A && n != CORE_B && n != CORE_C) begin : g_plain
         fr_core_model #(
             .CHAIN_LEN (CHAIN_LEN),
             .CORE_INDEX(n)

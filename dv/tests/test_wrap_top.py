@@ -24,6 +24,14 @@ SAFE_IN_A = _SAFE.getrandbits(B_TO_A)
 SAFE_OUT_A = _SAFE.getrandbits(A_TO_B)
 SAFE_IN_B = _SAFE.getrandbits(A_TO_B)
 SAFE_OUT_B = _SAFE.getrandbits(B_TO_A)
+# core C has three cells, so segments 3 to 63 are plain wires, and its one input is tied high
+CORE_C = 0
+C_IN = 1
+C_OUT = 2
+SAFE_IN_C = 0
+SAFE_OUT_C = 0b10
+C_FABRIC_IN = 1
+WRAPPED = (CORE_C, CORE_A, CORE_B)
 
 # both wrapped cores have 112 cells, so two cells on chains 0 to 47 and one on the rest
 WRAPPED_SHIFTS = 18
@@ -42,26 +50,27 @@ TB_ERRORS = ("se_errors", "reset_mode_errors")
 
 
 class WrapBench(ScanBench):
-    """ScanBench on fr_wrap_tb, with cores A and B behind wrappers in the model."""
+    """ScanBench on fr_wrap_tb, with cores A, B and C behind wrappers in the model."""
 
     def __init__(self, dut, seed=1, gaps=0.0):
         super().__init__(dut, gaps=gaps, seed=seed, num_nodes=NUM_NODES)
         self.model.wrap(CORE_A, B_TO_A, A_TO_B, SAFE_IN_A, SAFE_OUT_A)
         self.model.wrap(CORE_B, A_TO_B, B_TO_A, SAFE_IN_B, SAFE_OUT_B)
-        self.model.fabric = CrossWires(CORE_A, CORE_B, A_TO_B, B_TO_A)
+        self.model.wrap(CORE_C, C_IN, C_OUT, SAFE_IN_C, SAFE_OUT_C)
+        self.model.fabric = CrossWires(CORE_A, CORE_B, A_TO_B, B_TO_A, tied={CORE_C: C_FABRIC_IN})
 
     def core(self, n):
-        if n == CORE_A:
-            return self.dut.u_core_a
-        if n == CORE_B:
-            return self.dut.u_core_b
+        names = {CORE_A: "u_core_a", CORE_B: "u_core_b", CORE_C: "u_core_c"}
+        if n in names:
+            return getattr(self.dut, names[n])
         return self.dut.g_core[n].g_plain.u_core
 
     def monitor(self, n):
-        return self.dut.u_monitor_a if n == CORE_A else self.dut.u_monitor_b
+        return getattr(self.dut, {CORE_A: "u_monitor_a", CORE_B: "u_monitor_b", CORE_C: "u_monitor_c"}[n])
 
     async def start(self):
         dut = self.dut
+        dut.c_fabric_in.value = C_FABRIC_IN
         dut.run_a.value = 0
         dut.run_b.value = 0
         dut.fault_count.value = 0
@@ -76,7 +85,7 @@ class WrapBench(ScanBench):
     # monitor counters
     def wrapper_errors(self):
         counts = {}
-        for n in (CORE_A, CORE_B):
+        for n in WRAPPED:
             for name in MONITOR_ERRORS + ("mode_changes_in_capture",):
                 counts[(n, name)] = int(getattr(self.monitor(n), name).value)
         for name in TB_ERRORS:
@@ -84,13 +93,13 @@ class WrapBench(ScanBench):
         return counts
 
     def mode_cycles(self):
-        return {(n, m): int(self.monitor(n).mode_cycles[m].value) for n in (CORE_A, CORE_B) for m in range(4)}
+        return {(n, m): int(self.monitor(n).mode_cycles[m].value) for n in WRAPPED for m in range(4)}
 
     def check_wrappers(self, modes=None):
         """No monitor error since the start; modes: {node: modes that must have been checked}."""
         now = self.wrapper_errors()
         problems = [f"{key}: {now[key] - self.error_base[key]}" for key in now if now[key] != self.error_base[key]]
-        for n in (CORE_A, CORE_B):
+        for n in WRAPPED:
             monitor = self.monitor(n)
             first = int(monitor.first_error_cycle.value)
             if first >= 0 and any(key[0] == n for key in problems):
@@ -291,7 +300,7 @@ async def test_inward_functional_neighbour(dut):
     assert len(bench.changes()) == changes, "a mode or scan enable changed with the head unconfigured"
 
     bench.check_timing()
-    seen_cycles = bench.check_wrappers({CORE_A: [INWARD], CORE_B: [FUNCTIONAL]})
+    seen_cycles = bench.check_wrappers({CORE_A: [INWARD], CORE_B: [FUNCTIONAL], CORE_C: [FUNCTIONAL]})
     dut._log.info(f"monitored cycles: {seen_cycles}")
 
 
@@ -412,7 +421,7 @@ async def test_outward_wires(dut):
     dut._log.info(f"{len(found)} of {len(faults) - clean} wire faults found, {clean} fault-free patterns passed")
     assert not missed, f"{len(missed)} wire faults not found, first {missed[:4]}"
     bench.check_timing()
-    bench.check_wrappers({CORE_A: [OUTWARD], CORE_B: [OUTWARD]})
+    bench.check_wrappers({CORE_A: [OUTWARD], CORE_B: [OUTWARD], CORE_C: [SAFE]})
 
 
 # mode changes
@@ -430,11 +439,15 @@ MODE_PLAN = [
 ]
 
 
-def plan_configs(step):
+# core C's mode at each step
+C_MODES = [OUTWARD, SAFE, INWARD, FUNCTIONAL, OUTWARD, INWARD, SAFE, FUNCTIONAL]
+
+
+def plan_configs(step, c_mode):
     a_mode, a_on, b_mode, b_on = step
     wrapped = [normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=mode) if on else disabled(mode)
                for mode, on in ((a_mode, a_on), (b_mode, b_on))]
-    return [normal(4, 16, warmup=1), wrapped[0], wrapped[1], disabled(SAFE if a_on else INWARD)]
+    return [normal(4, 16, warmup=1, mode=c_mode), wrapped[0], wrapped[1], disabled(SAFE if a_on else INWARD)]
 
 
 def bad_crc(words):
@@ -465,10 +478,10 @@ async def test_mode_changes(dut):
     model = bench.model
     good_configs = []
     for index, step in enumerate(MODE_PLAN):
-        configs = plan_configs(step)
+        configs = plan_configs(step, C_MODES[index])
         if index == 4:
             # dropped CONFIGs that would change every mode, each right behind a capture PATTERN
-            other = plan_configs((SAFE, True, SAFE, True))
+            other = plan_configs((SAFE, True, SAFE, True), SAFE)
             bench.submit(bad_crc(model.config_packet(other)))
             bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
             reserved = [NodeConfig(**{**vars(c), "reserved": 1}) if n == CORE_A else c for n, c in enumerate(other)]
@@ -517,7 +530,8 @@ async def test_mode_changes(dut):
     dut._log.info(f"core A's mode changes come {gaps} cycles after the capture request before them")
     dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers")
     bench.check_timing()
-    bench.check_wrappers({CORE_A: [FUNCTIONAL, INWARD, OUTWARD, SAFE], CORE_B: [FUNCTIONAL, INWARD, OUTWARD, SAFE]})
+    every = [FUNCTIONAL, INWARD, OUTWARD, SAFE]
+    bench.check_wrappers({CORE_A: every, CORE_B: every, CORE_C: every})
 
 
 # rst_n alone in mid-pattern
@@ -589,7 +603,7 @@ async def test_reset_mid_pattern(dut):
     assert int(dut.core_mode.value) == 0, "a mode other than FUNCTIONAL after the reset"
     assert int(dut.a_fabric_out.value) == out, "core A's fabric outputs are not its half-shifted outputs"
     for n, core in partial.items():
-        if n in (CORE_A, CORE_B):
+        if n in WRAPPED:
             model.cores[n].set_wrapper_cells(*core.wrapper_cells())
     model.cores[CORE_B].set_wrapper_cells(*before.cores[CORE_B].wrapper_cells())
     dut._log.info(f"reset after {shifts[CORE_A]} shifts of core A; its fabric outputs read {out:018x}")
@@ -605,7 +619,7 @@ async def test_reset_mid_pattern(dut):
     bench.check_modes()
     bench.check_cores()
     bench.check_timing()
-    bench.check_wrappers({CORE_A: [INWARD, FUNCTIONAL], CORE_B: [SAFE, FUNCTIONAL]})
+    bench.check_wrappers({CORE_A: [INWARD, FUNCTIONAL], CORE_B: [SAFE, FUNCTIONAL], CORE_C: [FUNCTIONAL]})
 
 
 def test_wrapper_model_layout():
@@ -645,6 +659,8 @@ def test_wrap_top():
         "CORE_A": CORE_A, "CORE_B": CORE_B, "A_TO_B": A_TO_B, "B_TO_A": B_TO_A,
         "SAFE_IN_A": f"{B_TO_A}'h{SAFE_IN_A:x}", "SAFE_OUT_A": f"{A_TO_B}'h{SAFE_OUT_A:x}",
         "SAFE_IN_B": f"{A_TO_B}'h{SAFE_IN_B:x}", "SAFE_OUT_B": f"{B_TO_A}'h{SAFE_OUT_B:x}",
+        "CORE_C": CORE_C, "C_IN": C_IN, "C_OUT": C_OUT,
+        "SAFE_IN_C": f"{C_IN}'h{SAFE_IN_C:x}", "SAFE_OUT_C": f"{C_OUT}'h{SAFE_OUT_C:x}",
     }
     run_cocotb("test_wrap_top", "tb_wrap", num_nodes=NUM_NODES, toplevel="fr_wrap_tb",
                sources=("dv/models/fr_wcore_model.sv", "dv/models/fr_wrap_monitor.sv", "dv/tb/fr_wrap_tb.sv"),
