@@ -10,3 +10,4 @@ rtl/chk/fr_coll_chk.sv
 rtl/chk/fr_bira_chk.sv
 rtl/chk/fr_fuse_chk.sv
 rtl/chk/fr_cover_chk.sv
+rtl/chk/fr_wrap_chk.sv

@@ -63,6 +63,7 @@ module fr_host_chk #(
   localparam int CAUSES = FR_DROP_CAUSES;
   localparam int FRAME_WORDS = FR_PACE_BITS / FR_WORD_W;
   localparam logic [1:0] IN_DEPTH = 2'd3;
+  localparam logic [3:0] ST_CFG_FWD = 4'd9;
   localparam logic [3:0] LAST_STATE = 4'd9;
   localparam logic [15:0] RING_CONFIG_WORDS = 16'(1 + 2 * NUM_NODES);
 
@@ -190,6 +191,13 @@ module fr_host_chk #(
 
   a_cap_start_armed :
   assert property (@(posedge clk) disable iff (!checking) cap_start |-> hold_armed_q);
+
+  a_cap_done_armed :
+  assert property (@(posedge clk) disable iff (!checking) cap_done |-> hold_armed_q);
+
+  // A CONFIG goes on the ring only while no capture is armed or running.
+  a_config_after_capture :
+  assert property (@(posedge clk) disable iff (!checking) state_q == ST_CFG_FWD |-> !hold_armed_q);
 
   a_quiet_no_traffic :
   assert property (@(posedge clk) disable iff (!checking) host_quiet |-> !rh_valid && !hold_armed_q);

@@ -27,8 +27,17 @@ module fr_node_chk (
     input logic [ 7:0] wb_response,
     input logic        mask_all_q,
     input logic        mask_none_q,
-    input logic        node_fail
+    input logic        node_fail,
+    input logic        pkt_config_q,
+    input logic        own_word,
+    input logic [31:0] ri_data,
+    input logic        scan_en,
+    input logic        core_se,
+    input logic [ 1:0] core_mode
 );
+
+  `include "fr_pkt.vh"
+
 
   // Properties run once a clock edge has been seen in reset, because the state
   // before it is random. Edges at time zero do not count. They come from
@@ -123,6 +132,47 @@ module fr_node_chk (
   a_mask_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
 
+  // Wrapper mode and scan-enable gate follow the node's own CONFIG word, taken
+  // over only at a committed CONFIG trailer.
+  logic [1:0] mode_staged;
+  logic       enable_staged;
+  logic [1:0] mode_expect;
+  logic       enable_expect;
+
+  always_ff @(posedge clk) begin
+    if (own_word) begin
+      mode_staged   <= ri_data[FR_CFG_MODE_LSB+:FR_CFG_MODE_W];
+      enable_staged <= ri_data[FR_CFG_EN];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_expect   <= FR_MODE_FUNCTIONAL;
+      enable_expect <= 1'b0;
+    end else if (trailer_commit && pkt_config_q) begin
+      mode_expect   <= mode_staged;
+      enable_expect <= enable_staged;
+    end
+  end
+
+  a_mode_follows_config :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) core_mode == mode_expect);
+
+  a_se_follows_config :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) core_se == (scan_en && enable_expect));
+
+  a_mode_changes_at_config :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $changed(
+      core_mode
+  ) |-> $past(
+      trailer_commit && pkt_config_q
+  ));
+
+  a_mode_reset :
+  assert property (@(posedge clk) disable iff (!armed)
+      !rst_n |-> core_mode == FR_MODE_FUNCTIONAL && !core_se);
+
   a_fail_sticky :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       node_fail && !(trailer_commit && pkt_clear_q) |=> node_fail);
@@ -157,5 +207,11 @@ bind fr_node fr_node_chk u_chk (
     .wb_response   (wb_response),
     .mask_all_q    (mask_all_q),
     .mask_none_q   (mask_none_q),
-    .node_fail     (node_fail)
+    .node_fail     (node_fail),
+    .pkt_config_q  (pkt_config_q),
+    .own_word      (own_word),
+    .ri_data       (ri_data),
+    .scan_en       (scan_en),
+    .core_se       (core_se),
+    .core_mode     (core_mode)
 );

@@ -52,8 +52,10 @@ localparam FR_TST_CAP_FAULT = 5;
 
 // CONFIG word
 localparam FR_CFG_EN = 0;
-localparam FR_CFG_RSVD_LSB = 1;
-localparam FR_CFG_RSVD_W = 3;
+localparam FR_CFG_MODE_LSB = 1;
+localparam FR_CFG_MODE_W = 2;
+localparam FR_CFG_RSVD_LSB = 3;
+localparam FR_CFG_RSVD_W = 1;
 localparam FR_CFG_W_LSB = 4;
 localparam FR_CFG_W_W = 5;
 localparam FR_CFG_O_LSB = 9;
@@ -125,3 +127,10 @@ localparam FR_DROP_CTR_W = 8;
 
 // capture
 localparam FR_CAP_PULSE_W = 2;
+
+// core wrapper modes (CONFIG MODE field)
+localparam [1:0] FR_MODE_FUNCTIONAL = 2'd0;
+localparam [1:0] FR_MODE_INWARD = 2'd1;
+localparam [1:0] FR_MODE_OUTWARD = 2'd2;
+localparam [1:0] FR_MODE_SAFE = 2'd3;
+localparam FR_WRAP_MAX_PORTS = 512;

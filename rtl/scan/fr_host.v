@@ -3,8 +3,9 @@
 // cycle: headers are checked and either accepted, skipped by length or dropped
 // into a word-by-word hunt, and packets other than CONFIG are cut through with
 // COMMIT set on the trailer only when the CRC-16 matches. A CONFIG is stored
-// whole and checked, and then sent on the ring with the common word and one
-// geometry word per node that the nodes load as they pass. Frames below
+// whole and checked, waits until no capture is armed or running, and is then
+// sent on the ring with the common word and one geometry word per node that
+// the nodes load as they pass. Frames below
 // FR_PACE_BITS are repacked one per ring word group and paced, and the tail
 // packs them back and rebuilds the trailer.
 module fr_host (
@@ -356,8 +357,12 @@ module fr_host (
       .geo_hold_word   (cfg_hold_word)
   );
 
+  // An accepted CONFIG waits here while a capture is armed or running, so no
+  // wrapper mode changes inside a capture. The hold flag covers both, from the
+  // committed capture trailer to the release. A dropped CONFIG does not wait.
   wire cfg_decide = (state_q == ST_CFG_CHECK) && cfg_done;
-  wire cfg_accept = cfg_decide && cfg_crc_ok_q && cfg_ok;
+  wire cfg_good = cfg_crc_ok_q && cfg_ok;
+  wire cfg_accept = cfg_decide && cfg_good && !hold_armed_q;
 
   // ring-side CONFIG words
   wire fwd_geo_step = (state_q == ST_CFG_FWD) && fwd_step_q[0] && (fwd_step_q != FWD_COMMON);
@@ -568,7 +573,7 @@ module fr_host (
             drop[FR_DROP_CFG_REJECT] = 1'b1;
             set_unconfigured = 1'b1;
             state_d = ST_HEADER;
-          end else begin
+          end else if (cfg_accept) begin
             state_d = ST_CFG_FWD;
           end
         end
@@ -708,8 +713,8 @@ module fr_host (
   end
 
   // CONFIG store, a shift register that takes the payload words as they come
-  // and gives them back one node position at a time. Reserved bits are zero
-  // in every CONFIG that is forwarded, so they are not kept.
+  // and gives them back one node position at a time. The reserved bit is zero
+  // in every CONFIG that is forwarded, so it is not kept.
   wire cfg_shift = cfg_word_valid || fwd_geo_step;
   wire [STORE_W-1:0] cfg_store_in = {
     word_data_q[FR_WORD_W-1:FR_CFG_RSVD_LSB+FR_CFG_RSVD_W], word_data_q[FR_CFG_RSVD_LSB-1:0]

@@ -74,7 +74,9 @@ module fr_host_cfg (
   wire compare_bad = word_cmp && ((FR_HAS_COMPARE == 0) || ({1'b0, word_width} < word_cmp_min));
   wire enabled_bad = (word_rsvd != {FR_CFG_RSVD_W{1'b0}}) || width_bad ||
       (word_shifts == {FR_CFG_C_W{1'b0}}) || normal_bad || compare_bad;
-  wire disabled_bad = (cfg_word != {FR_WORD_W{1'b0}});
+  // A disabled node may still carry a wrapper mode.
+  wire [FR_WORD_W-1:0] mode_field = {{(FR_WORD_W - FR_CFG_MODE_W) {1'b0}}, {FR_CFG_MODE_W{1'b1}}} << FR_CFG_MODE_LSB;
+  wire disabled_bad = ((cfg_word & ~mode_field) != {FR_WORD_W{1'b0}});
   wire word_bad = word_en ? enabled_bad : disabled_bad;
 
   // stage 1: one word

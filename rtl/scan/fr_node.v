@@ -5,6 +5,8 @@
 // slots. Each slot steps the decompressor and shifts the core, and the
 // compacted response of the shift in slot k is written back into slot k + D,
 // where in compare mode it is checked against the expected and mask fields.
+// The node also holds its core's wrapper mode and scan-enable gate, which
+// change only at a committed CONFIG trailer.
 module fr_node (
     clk,
     rst_n,
@@ -22,6 +24,9 @@ module fr_node (
     core_shift,
     core_si,
     core_so,
+    scan_en,
+    core_se,
+    core_mode,
     node_fail
 );
 
@@ -50,6 +55,11 @@ module fr_node (
   output wire core_shift;
   output wire [FR_CHAINS-1:0] core_si;
   input wire [FR_CHAINS-1:0] core_so;
+
+  // core scan enable and wrapper mode
+  input wire scan_en;
+  output wire core_se;
+  output wire [FR_CFG_MODE_W-1:0] core_mode;
 
   output wire node_fail;
 
@@ -134,6 +144,7 @@ module fr_node (
   reg [FR_CFG_O_W-1:0] outs_q;
   reg compare_q;
   reg [FR_CFG_P_W-1:0] warmup_q;
+  reg [FR_CFG_MODE_W-1:0] mode_next_q;
   reg [COUNT_W-1:0] span_q;
   reg [SKIP_W-1:0] prefix_words_q;
   reg [FR_WORD_BITS_W-1:0] prefix_bits_q;
@@ -165,6 +176,7 @@ module fr_node (
     outs_q <= ri_data[FR_CFG_O_LSB+:FR_CFG_O_W];
     compare_q <= ri_data[FR_CFG_CMP] & (FR_HAS_COMPARE != 0);
     warmup_q <= ri_data[FR_CFG_P_LSB+:FR_CFG_P_W];
+    mode_next_q <= ri_data[FR_CFG_MODE_LSB+:FR_CFG_MODE_W];
   end
 
   fr_cg u_geometry_cg (
@@ -195,6 +207,25 @@ module fr_node (
   end
 
   wire node_on = cfg_valid_q & node_en_q;
+
+  // wrapper mode and scan-enable gate
+  // Both load only at the committed trailer, so the core keeps its old mode
+  // and enable while a CONFIG passes and after a CONFIG that does not commit.
+  reg [FR_CFG_MODE_W-1:0] mode_q;
+  reg se_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= FR_MODE_FUNCTIONAL;
+      se_enable_q <= 1'b0;
+    end else if (trailer_commit & pkt_config_q) begin
+      mode_q <= mode_next_q;
+      se_enable_q <= node_en_q;
+    end
+  end
+
+  assign core_mode = mode_q;
+  assign core_se   = scan_en & se_enable_q;
 
   // stimulus width
   wire [FR_SLOT_W_W-1:0] field_bits = {{(FR_SLOT_W_W - 1) {1'b0}}, 1'b1} << ({1'b0, outs_q} + 1'b1);

@@ -12,6 +12,8 @@ module fr_top (
     core_shift,
     core_si,
     core_so,
+    core_se,
+    core_mode,
     cap_req,
     cap_pulses,
     cap_ack,
@@ -86,6 +88,10 @@ module fr_top (
   output wire [NUM_NODES-1:0] core_shift;
   output wire [FR_CHAINS*NUM_NODES-1:0] core_si;
   input wire [FR_CHAINS*NUM_NODES-1:0] core_so;
+
+  // per-core scan enable and wrapper mode
+  output wire [NUM_NODES-1:0] core_se;
+  output wire [FR_CFG_MODE_W*NUM_NODES-1:0] core_mode;
 
   // clock controllers
   output wire [NUM_DOMAINS-1:0] cap_req;
@@ -269,6 +275,9 @@ module fr_top (
           .core_shift(core_shift[n]),
           .core_si   (core_si[FR_CHAINS*n+:FR_CHAINS]),
           .core_so   (core_so[FR_CHAINS*n+:FR_CHAINS]),
+          .scan_en   (scan_en),
+          .core_se   (core_se[n]),
+          .core_mode (core_mode[FR_CFG_MODE_W*n+:FR_CFG_MODE_W]),
           .node_fail (node_fail[n])
       );
     end
