@@ -605,6 +605,11 @@ and the cycle of every returned word.
        seven shifts and A's fabric outputs are at once the outputs of that
        state. The next unload shows that the wrapper cells kept what the cut
        pattern left in them
+   * - ``test_wrap_top_initial_state``
+     - ``test_mode_changes`` and ``test_reset_mid_pattern`` again from the
+       random initial state of seed 2. It is a strict expected failure, because
+       the wrapper checker's ``a_cell_update`` fails at the first ``clk`` edge
+       from that state
    * - ``test_wrapper_model_layout``, ``test_wrapper_model_config_and_faults``
      - the model alone: the specification's 66-input example, the MODE field
        and CONFIG rules, and the fault functions

@@ -3,8 +3,11 @@ import copy
 import random
 
 import cocotb
+import pytest
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb_tools.runner import get_results
 
+import fr_runner
 from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field
 from fr_pads import ScanBench, run_cocotb
 from fr_scan_stimulus import with_expected, x_free_masks
@@ -654,14 +657,40 @@ def test_wrapper_model_config_and_faults():
     assert apply_fault(WireFault(BRIDGE_OR, 0, 1), 0b10, 0b01) == (0b11, 0b00)
 
 
-def test_wrap_top():
-    parameters = {
+def wrap_parameters():
+    return {
         "CORE_A": CORE_A, "CORE_B": CORE_B, "A_TO_B": A_TO_B, "B_TO_A": B_TO_A,
         "SAFE_IN_A": f"{B_TO_A}'h{SAFE_IN_A:x}", "SAFE_OUT_A": f"{A_TO_B}'h{SAFE_OUT_A:x}",
         "SAFE_IN_B": f"{A_TO_B}'h{SAFE_IN_B:x}", "SAFE_OUT_B": f"{B_TO_A}'h{SAFE_OUT_B:x}",
         "CORE_C": CORE_C, "C_IN": C_IN, "C_OUT": C_OUT,
         "SAFE_IN_C": f"{C_IN}'h{SAFE_IN_C:x}", "SAFE_OUT_C": f"{C_OUT}'h{SAFE_OUT_C:x}",
     }
+
+
+def run_wrap(**kwargs):
     run_cocotb("test_wrap_top", "tb_wrap", num_nodes=NUM_NODES, toplevel="fr_wrap_tb",
                sources=("dv/models/fr_wcore_model.sv", "dv/models/fr_wrap_monitor.sv", "dv/tb/fr_wrap_tb.sv"),
-               parameters=parameters)
+               parameters=wrap_parameters(), **kwargs)
+
+
+def test_wrap_top():
+    run_wrap()
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="from this initial state the wrapper checker's a_cell_update fails at the first clk edge")
+def test_wrap_top_initial_state():
+    """A second random initial state, on the two shortest tests. Only cocotb tests that ran and failed count
+    as the known failure; a build or simulator fault without results stays an error."""
+    cases = ["test_mode_changes", "test_reset_mid_pattern"]
+    results = fr_runner.BUILD / "tb_wrap" / "results_test_wrap_top_selected.xml"
+    results.unlink(missing_ok=True)
+    try:
+        run_wrap(seed=2, testcase=cases)
+    except RuntimeError:
+        if not results.exists():
+            raise
+        total, failed = get_results(results)
+        if total != len(cases) or not failed:
+            raise
+        raise AssertionError(f"{failed} of {total} cocotb tests failed") from None
