@@ -36,7 +36,7 @@ SAFE_OUT_C = 0b10
 C_FABRIC_IN = 1
 WRAPPED = (CORE_C, CORE_A, CORE_B)
 
-# both wrapped cores have 112 cells, so two cells on chains 0 to 47 and one on the rest
+# A and B have 112 cells, two on chains 0 to 47 and one on the rest, so 18 shifts fill every wrapped chain
 WRAPPED_SHIFTS = 18
 MODE_NAMES = {FUNCTIONAL: "FUNCTIONAL", INWARD: "INWARD", OUTWARD: "OUTWARD", SAFE: "SAFE"}
 
