@@ -29,12 +29,16 @@ module fr_wrap_chk #(
   end
 
   // The wrapper has no reset, so its checks hold from the first edge. Only the
-  // cell update needs one edge of history.
+  // cell update needs one edge of history, and an edge at time zero does not
+  // count, because it comes from initial values settling and the cells need not
+  // see it.
   logic seen_q;
 
   initial seen_q = 1'b0;
 
-  always @(posedge clk) seen_q <= 1'b1;
+  always @(posedge clk) begin
+    if ($time != 0) seen_q <= 1'b1;
+  end
 
   // cell values split by side
   wire [ NUM_IN-1:0] in_cells = cell_q[NUM_IN-1:0];
