@@ -55,6 +55,10 @@ Units
      - Chain masks and the XOR tree from 64 chains to 8 and then O outputs.
    * - ``fr_cap``
      - Scan enable and the capture handshake with the clock controllers.
+   * - ``fr_wrap``
+     - Core-boundary wrapper, one per core outside ``fr_top``: wrapper cells
+       (``fr_wrap_cell``) in front of the core's chains and a mode mux on every
+       functional input and output.
    * - ``fr_tap``
      - IEEE 1149.1 TAP and the segment network, crossing to ``clk`` through
        ``fr_hs``.
@@ -308,6 +312,58 @@ settle, window and pulse count of 1 the head may send the held shift word 26
 cycles after the trailer, which is about when the next header and six warm-up
 frames have gone out anyway, so the hold costs next to nothing.
 
+Core wrapper
+------------
+
+The wrapper lets a core be tested alone (inward) and the wires between cores
+be tested with the cores left out (outward). We kept it out of the scan path:
+its cells form 64 segments, each placed in front of one core chain, so the node
+drives and reads the same 64 chains and a wrapped core just has longer chains.
+The cells are scan cells of the core and take its own clock, shift strobe and
+capture enable. A capture pulse from a clock controller of another domain would
+otherwise have to cross into ``clk``, and a short pulse can be missed or caught
+metastable, so the wrapper adds no crossing at all.
+
+A wrapper cell is one flop without reset and two AND-OR muxes. The flop's
+next state picks the previous cell, the functional value or itself through
+three one-hot selects, and the functional path picks the functional value, the
+flop or the safe value through three more. All six selects are decoded once per
+wrapper from the mode, ``shift`` and ``capture``. In ``make synth`` a cell maps
+to four ASAP7 cells: the flop, an AO221 and an AND2 for its next state, and an
+AO22 for the functional path (an AO221 where the safe value is 1). There is no
+update stage, so OUTWARD fabric outputs ripple while the cells shift, which
+only matters to logic that is not scanned.
+
+Each node keeps its core's mode and scan-enable gate in three flops with
+reset, loaded from a two-bit staging register at the committed CONFIG trailer.
+The gate is one AND of the global ``scan_en`` with the node's enable, so a core
+left out of a test keeps its own flops out of scan mode. The head stores MODE
+with the rest of the CONFIG word and keeps an accepted CONFIG in its check
+state while its capture hold is armed. That flag already runs from the
+committed capture trailer to the release, so it covers a capture that is armed
+and one that runs, and the wait needs no new signal from ``fr_cap``.
+
+.. list-table:: Wrapper and mode figures from ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - ``fr_wrap``, 64 inputs and 64 outputs
+     -
+     - 523 cells (4.1 per wrapper cell), 700 ps slack
+   * - ``fr_node`` (per-core slot)
+     - 2,176 cells, 223 ps slack
+     - 2,190 cells, 188 ps slack
+   * - ``fr_host``
+     - 5,954 cells, 385 ps slack
+     - 6,018 cells, 415 ps slack
+
+The slot grows by 14 cells, the mode register, the enable and the gate. Its
+worst path is the same before and after (``ri_valid`` to the enable of a mask
+clock gate), and the slack moved with the mapping of that shared logic. The
+host grows by two stored MODE bits per node position and the wait.
+
 Memory test and repair
 ----------------------
 
@@ -458,6 +514,10 @@ Budgets
      - at least 97 percent, 16 cores, widths 1 to 16, 256 shifts
      - head forwards the next header and warm-up during drain and capture,
        and the capture handshake finishes behind the release
+   * - Wrapper cell
+     - 5 cells or fewer, 64 inputs and 64 outputs
+     - one flop and three gates per wrapper cell, selects decoded once per
+       wrapper (4.1 cells)
    * - Encoding
      - at least 99 percent of cubes with 2 percent care bits
      - 8 injectors, warm-up of 6 slots

@@ -630,3 +630,63 @@ segment's shadow-register rule that fixed C19.
        points to the capture segment's rule.
      - ``test_scan_capture_edges``: ``test_update_withdrawn``;
        ``test_tap_stress`` (capture read-back in its register model)
+
+Core wrapper review
+-------------------
+
+The core wrapper went through the same kind of review, by a reviewer who read
+the requirements and the whole plan and worked cases through its section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Wrapper cells on ``clk`` capture on the enable of a clock controller
+       in another domain. A 1 GHz single pulse is missed by ``clk`` in about
+       half the runs, and an edge near a transition can go metastable, so the
+       output cells unload differently from run to run.
+     - high
+     - Wrapper cells are scan cells of the core. They take exactly the clock,
+       shift strobe and capture enable of the core's own chains, so no
+       crossing is added.
+     - ``test_wrap_top``: ``test_inward_functional_neighbour``, output cells
+       compared every pattern; ``fr_wrap_chk`` (``a_cell_update``)
+   * - W2
+     - Inward test of core A with core B running functionally. The global
+       scan enable is high for every shift, so B's flops load scan data and
+       B's state is scrambled in the first pattern.
+     - medium
+     - ``fr_top`` drives ``core_se`` per core, the global scan enable gated by
+       the node being enabled. A functionally running core sits in a domain
+       that the capture sequence does not pulse.
+     - ``test_wrap_top``: ``test_inward_functional_neighbour``, B's state
+       checked after the test; ``fr_node_chk`` (``a_se_follows_config``)
+   * - W3
+     - A CONFIG that changes only the mode, sent right behind a capture
+       PATTERN, is forwarded during the capture and switches the mode inside
+       it, so the next pattern unloads a response that the model computed
+       under the other mode.
+     - medium
+     - The head forwards an accepted CONFIG only while no capture is armed or
+       running. It waits after the checks, so drops, counters and pad framing
+       are unchanged.
+     - ``test_wrap_top``: ``test_mode_changes``; ``fr_host_chk``
+       (``a_config_after_capture``), ``fr_wrap_mode_chk``
+       (``a_config_capture_idle``, ``a_mode_stable_in_capture``)
+   * - W4
+     - ``rst_n`` alone during an inward test of A returns A's mode to
+       FUNCTIONAL, so A's outputs drive the fabric with its half-shifted
+       state.
+     - low
+     - No fix. Reset returns every wrapper to FUNCTIONAL as in IEEE 1500
+       practice, and leaving a test mode by CONFIG does the same, so the
+       specification states that the SoC resets a tested core before its
+       outputs are used.
+     - ``test_wrap_top``: ``test_reset_mid_pattern``; ``fr_node_chk``
+       (``a_mode_reset``)
