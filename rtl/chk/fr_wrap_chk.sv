@@ -95,11 +95,11 @@ module fr_wrap_chk #(
   a_segment_out :
   assert property (@(posedge clk) so == so_expect);
 
-  // every mode's capture, and a hold, seen at least once
-  c_capture_inward :
+  // captures of both test modes
+  cov_wrap_capture_inward :
   cover property (@(posedge clk) capture && !shift && mode == FR_MODE_INWARD);
 
-  c_capture_outward :
+  cov_wrap_capture_outward :
   cover property (@(posedge clk) capture && !shift && mode == FR_MODE_OUTWARD);
 
 endmodule
@@ -116,6 +116,7 @@ module fr_wrap_mode_chk #(
     input logic clk_rst_n,
     input logic cap_busy,
     input logic hold_armed,
+    input logic config_waiting,
     input logic scan_en,
     input logic head_valid,
     input logic head_sop,
@@ -157,6 +158,9 @@ module fr_wrap_mode_chk #(
   assert property (@(posedge clk) disable iff (!checking)
       cap_busy && (scan_en == scan_en_last_q) |-> core_se == core_se_last_q);
 
+  cov_config_waits_capture :
+  cover property (@(posedge clk) disable iff (!checking) config_waiting);
+
   a_reset_functional :
   assert property (@(posedge clk) disable iff (!armed)
       !clk_rst_n |-> core_mode == '0 && core_se == '0);
@@ -173,14 +177,15 @@ bind fr_wrap fr_wrap_chk #(
 bind fr_top fr_wrap_mode_chk #(
     .NUM_NODES(NUM_NODES)
 ) u_mode_chk (
-    .clk        (clk),
-    .clk_rst_n  (clk_rst_n),
-    .cap_busy   (cap_busy),
-    .hold_armed (u_host.hold_armed_q),
-    .scan_en    (scan_en),
-    .head_valid (ring_valid[0]),
-    .head_sop   (ring_sop[0]),
-    .head_opcode(ring_data[FR_HDR_OP_LSB+:FR_HDR_OP_W]),
-    .core_se    (core_se),
-    .core_mode  (core_mode)
+    .clk           (clk),
+    .clk_rst_n     (clk_rst_n),
+    .cap_busy      (cap_busy),
+    .hold_armed    (u_host.hold_armed_q),
+    .config_waiting(u_host.cfg_decide && u_host.cfg_good && u_host.hold_armed_q),
+    .scan_en       (scan_en),
+    .head_valid    (ring_valid[0]),
+    .head_sop      (ring_sop[0]),
+    .head_opcode   (ring_data[FR_HDR_OP_LSB+:FR_HDR_OP_W]),
+    .core_se       (core_se),
+    .core_mode     (core_mode)
 );
