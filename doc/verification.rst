@@ -540,7 +540,9 @@ Core wrapper
 reverse, so each wrapper has 112 cells and its chains 0 to 47 are two cells
 longer than the core's own chains and the others one cell longer. C has one
 input, tied high, and two outputs, so segments 3 to 63 of its wrapper are
-plain wires. Output
+plain wires. The five-node build of ``make regression`` adds core D on node
+4, with 512 inputs and 512 outputs, the largest wrapper, 16 cells on every
+segment and its inputs tied to a fixed random value. Output
 ``j`` of A drives input ``j`` of B and output ``j`` of B drives input ``j`` of
 A. These 112 wires pass through a fault table that the test fills, one
 stuck-at or bridge fault (or none) for each capture sequence. Each wrapper
@@ -580,15 +582,17 @@ and the cycle of every returned word.
        under a high scan enable. A defect planted in A then sets A's sticky
        fail as the model says, and a FORCE_UNCONFIGURED write changes no mode
    * - ``test_outward_wires``
-     - A and B in OUTWARD with the plain core of node 3 in the same patterns.
-       Three fault-free patterns, then one fault per capture: stuck-at 0 and
+     - A and B in OUTWARD with the plain core of node 3 in the same patterns,
+       and A's and B's clock controllers acknowledging 3 and 6 cycles late,
+       so that their pulses come in different cycles. Three fault-free
+       patterns, then one fault per capture: stuck-at 0 and
        1 on each of the 112 wires and a bridge on each of the 111 pairs of
        neighbouring wires, AND and OR in turn, each with stimulus solved to
        drive the wire against the fault. Every returned word matches the
        model of the faulty wires, the unload of every fault's capture differs
        from the fault-free model and that of the fault-free patterns does not
    * - ``test_mode_changes``
-     - eight CONFIGs, each right behind a capture PATTERN, take A, B and C
+     - eight CONFIGs, each right behind a capture PATTERN, take A, B, C and D
        through all four modes and switch nodes on and off, with a CONFIG
        that fails its CRC-16 and one with the reserved bit set among them.
        Responses match the model, which captures under the mode in effect
@@ -607,9 +611,11 @@ and the cycle of every returned word.
        pattern left in them
    * - ``test_wrap_top_initial_state``
      - ``test_mode_changes`` and ``test_reset_mid_pattern`` again from the
-       random initial state of seed 2. It is a strict expected failure, because
-       the wrapper checker's ``a_cell_update`` fails at the first ``clk`` edge
-       from that state
+       random initial state of seed 2
+   * - ``test_wrap_top_largest``
+     - the tests above on a five-node build with core D, in ``make
+       regression`` only, because D's 1,024 wrapper cells double the C++
+       that Verilator generates
    * - ``test_wrapper_model_layout``, ``test_wrapper_model_config_and_faults``
      - the model alone: the specification's 66-input example, the MODE field
        and CONFIG rules, and the fault functions

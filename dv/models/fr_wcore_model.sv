@@ -80,16 +80,18 @@ module fr_wcore_model #(
     // clocked during another core's shifts is counted and scrambled.
     if (shift || (capture && se)) begin
       for (int chain = 0; chain < CHAINS; chain++) begin
-        for (int position = CHAIN_LEN - 1; position > 0; position--) cells[chain][position] <= cells[chain][position-1];
+        for (int position = CHAIN_LEN - 1; position > 0; position--)
+        cells[chain][position] <= cells[chain][position-1];
         cells[chain][0] <= si[chain];
       end
       if (shift) begin
         shift_count <= shift_count + 1;
-        last_shift <= cycle;
+        last_shift  <= cycle;
         if (cycle - last_shift < 4) begin
           spacing_errors <= spacing_errors + 1;
           if (spacing_errors == 0) first_violation <= $realtime;
-          $display("%t fr_wcore_model %0d: shifts %0d cycles apart", $realtime, CORE_INDEX, cycle - last_shift);
+          $display("%t fr_wcore_model %0d: shifts %0d cycles apart", $realtime, CORE_INDEX,
+                   cycle - last_shift);
         end
         if (cycle - last_shift < shift_gap) shift_gap <= cycle - last_shift;
         if (capture || cycle - last_capture < 4) collision_errors <= collision_errors + 1;
@@ -104,10 +106,11 @@ module fr_wcore_model #(
       next_cells[chain][position] = captured(chain, position);
       for (int input_index = 0; input_index < NUM_IN; input_index++)
       next_cells[input_index%CHAINS][(3*(input_index/CHAINS)+4)%CHAIN_LEN] ^= core_in[input_index];
-      if (defect) next_cells[defect_chain][defect_position] = !next_cells[defect_chain][defect_position];
+      if (defect)
+        next_cells[defect_chain][defect_position] = !next_cells[defect_chain][defect_position];
       for (int chain = 0; chain < CHAINS; chain++) cells[chain] <= next_cells[chain];
       capture_count <= capture_count + 1;
-      last_capture <= cycle;
+      last_capture  <= cycle;
     end
   end
 

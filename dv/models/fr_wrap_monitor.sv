@@ -1,20 +1,20 @@
 // Wrapper port monitor: safe values and functional paths in every cycle, mode changes
 module fr_wrap_monitor #(
-    parameter                NUM_IN   = 64,
-    parameter                NUM_OUT  = 64,
+    parameter               NUM_IN   = 64,
+    parameter               NUM_OUT  = 64,
     parameter [ NUM_IN-1:0] SAFE_IN  = {NUM_IN{1'b0}},
     parameter [NUM_OUT-1:0] SAFE_OUT = {NUM_OUT{1'b0}}
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input integer            cycle,
-    input wire               scan_en,
-    input wire               se,
-    input wire [        1:0] mode,
-    input wire [ NUM_IN-1:0] fabric_in,
-    input wire [ NUM_IN-1:0] core_in,
-    input wire [NUM_OUT-1:0] core_out,
-    input wire [NUM_OUT-1:0] fabric_out
+    input wire                  clk,
+    input wire                  rst_n,
+    input integer               cycle,
+    input wire                  scan_en,
+    input wire                  se,
+    input wire    [        1:0] mode,
+    input wire    [ NUM_IN-1:0] fabric_in,
+    input wire    [ NUM_IN-1:0] core_in,
+    input wire    [NUM_OUT-1:0] core_out,
+    input wire    [NUM_OUT-1:0] fabric_out
 );
 
   localparam FUNCTIONAL = 2'd0;
@@ -56,9 +56,11 @@ module fr_wrap_monitor #(
       if (^mode === 1'bx) kind[MODE_X_ERROR] = 1'b1;
       else begin
         mode_cycles[mode] <= mode_cycles[mode] + 1;
-        if ((mode == INWARD || mode == SAFE) && fabric_out !== SAFE_OUT) kind[SAFE_OUT_ERROR] = 1'b1;
+        if ((mode == INWARD || mode == SAFE) && fabric_out !== SAFE_OUT)
+          kind[SAFE_OUT_ERROR] = 1'b1;
         if ((mode == OUTWARD || mode == SAFE) && core_in !== SAFE_IN) kind[SAFE_IN_ERROR] = 1'b1;
-        if (mode == FUNCTIONAL && (core_in !== fabric_in || fabric_out !== core_out)) kind[THROUGH_ERROR] = 1'b1;
+        if (mode == FUNCTIONAL && (core_in !== fabric_in || fabric_out !== core_out))
+          kind[THROUGH_ERROR] = 1'b1;
         if (mode != mode_q) begin
           mode_changes <= mode_changes + 1;
           mode_change_cycle <= cycle;
@@ -74,7 +76,8 @@ module fr_wrap_monitor #(
       if (kind[SAFE_OUT_ERROR]) safe_out_errors <= safe_out_errors + 1;
       if (kind[SAFE_IN_ERROR]) safe_in_errors <= safe_in_errors + 1;
       if (kind[THROUGH_ERROR]) through_errors <= through_errors + 1;
-      if (kind[MODE_X_ERROR] || kind[RESET_ERROR] || kind[SE_ERROR]) other_errors <= other_errors + 1;
+      if (kind[MODE_X_ERROR] || kind[RESET_ERROR] || kind[SE_ERROR])
+        other_errors <= other_errors + 1;
       if (kind != 6'd0 && first_error_cycle < 0) begin
         first_error_cycle <= cycle;
         first_error_kind  <= kind;

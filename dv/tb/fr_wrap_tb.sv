@@ -1,5 +1,5 @@
-// Wrapper testbench: fr_top with two wrapped cores wired to each other, a small wrapped core with a fixed
-// input and plain cores on the other nodes
+// Wrapper testbench: fr_top with two wrapped cores wired to each other, a small and a largest wrapped core
+// with fixed inputs, and plain cores on the other nodes
 module fr_wrap_tb #(
     parameter NUM_NODES = 4,
     parameter NUM_DOMAINS = 4,
@@ -20,7 +20,13 @@ module fr_wrap_tb #(
     parameter C_IN = 1,
     parameter C_OUT = 2,
     parameter [C_IN-1:0] SAFE_IN_C = {C_IN{1'b0}},
-    parameter [C_OUT-1:0] SAFE_OUT_C = {C_OUT{1'b0}}
+    parameter [C_OUT-1:0] SAFE_OUT_C = {C_OUT{1'b0}},
+    // core D has the most cells a wrapper takes
+    parameter CORE_D = 4,
+    parameter D_IN = 512,
+    parameter D_OUT = 512,
+    parameter [D_IN-1:0] SAFE_IN_D = {D_IN{1'b0}},
+    parameter [D_OUT-1:0] SAFE_OUT_D = {D_OUT{1'b0}}
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -57,20 +63,20 @@ module fr_wrap_tb #(
   localparam FAULT_BRIDGE_AND = 3;
   localparam FAULT_BRIDGE_OR = 4;
 
-  wire [     NUM_NODES-1:0] core_shift;
-  wire [  64*NUM_NODES-1:0] core_si;
-  wire [  64*NUM_NODES-1:0] core_so;
-  wire [     NUM_NODES-1:0] core_se;
-  wire [   2*NUM_NODES-1:0] core_mode;
-  wire [   NUM_DOMAINS-1:0] cap_req;
-  wire [ 2*NUM_DOMAINS-1:0] cap_pulses;
-  wire [   NUM_DOMAINS-1:0] cap_ack;
-  wire [   NUM_DOMAINS-1:0] capture_clock;
-  wire [               6:0] otp_addr;
-  wire [               4:0] otp_bit;
-  wire                      otp_prog;
-  wire                      otp_sense;
-  wire [              31:0] otp_rdata;
+  wire [    NUM_NODES-1:0] core_shift;
+  wire [ 64*NUM_NODES-1:0] core_si;
+  wire [ 64*NUM_NODES-1:0] core_so;
+  wire [    NUM_NODES-1:0] core_se;
+  wire [  2*NUM_NODES-1:0] core_mode;
+  wire [  NUM_DOMAINS-1:0] cap_req;
+  wire [2*NUM_DOMAINS-1:0] cap_pulses;
+  wire [  NUM_DOMAINS-1:0] cap_ack;
+  wire [  NUM_DOMAINS-1:0] capture_clock;
+  wire [              6:0] otp_addr;
+  wire [              4:0] otp_bit;
+  wire                     otp_prog;
+  wire                     otp_sense;
+  wire [             31:0] otp_rdata;
 
   fr_top #(
       .NUM_NODES  (NUM_NODES),
@@ -158,12 +164,12 @@ module fr_wrap_tb #(
   end
 
   // fabric wires, A's outputs first
-  wire [  A_TO_B-1:0] a_fabric_out;
-  wire [  B_TO_A-1:0] b_fabric_out;
-  wire [   WIRES-1:0] wire_driven = {b_fabric_out, a_fabric_out};
-  reg  [   WIRES-1:0] wire_seen;
-  wire [  B_TO_A-1:0] a_fabric_in = wire_seen[WIRES-1:A_TO_B];
-  wire [  A_TO_B-1:0] b_fabric_in = wire_seen[A_TO_B-1:0];
+  wire [A_TO_B-1:0] a_fabric_out;
+  wire [B_TO_A-1:0] b_fabric_out;
+  wire [ WIRES-1:0] wire_driven = {b_fabric_out, a_fabric_out};
+  reg  [ WIRES-1:0] wire_seen;
+  wire [B_TO_A-1:0] a_fabric_in = wire_seen[WIRES-1:A_TO_B];
+  wire [A_TO_B-1:0] b_fabric_in = wire_seen[A_TO_B-1:0];
 
   always @* begin
     wire_seen = wire_driven;
@@ -358,11 +364,75 @@ module fr_wrap_tb #(
       .fabric_out(c_fabric_out)
   );
 
+  // core D, the largest wrapper, its fabric inputs set by the tests; only builds with a node for it have it
+  generate
+    if (CORE_D < NUM_NODES) begin : g_wrap_d
+      reg  [ D_IN-1:0] d_fabric_in = {D_IN{1'b0}};
+      wire             d_capture = capture_clock[CORE_D%NUM_DOMAINS];
+      wire [     63:0] d_scan;
+      wire [ D_IN-1:0] d_core_in;
+      wire [D_OUT-1:0] d_core_out;
+      wire [D_OUT-1:0] d_fabric_out;
+
+      fr_wrap #(
+          .NUM_IN  (D_IN),
+          .NUM_OUT (D_OUT),
+          .SAFE_IN (SAFE_IN_D),
+          .SAFE_OUT(SAFE_OUT_D)
+      ) u_wrap_d (
+          .clk       (clk),
+          .shift     (core_shift[CORE_D]),
+          .capture   (d_capture),
+          .mode      (core_mode[2*CORE_D+:2]),
+          .si        (core_si[64*CORE_D+:64]),
+          .so        (d_scan),
+          .fabric_in (d_fabric_in),
+          .core_in   (d_core_in),
+          .core_out  (d_core_out),
+          .fabric_out(d_fabric_out)
+      );
+
+      fr_wcore_model #(
+          .CHAIN_LEN (CHAIN_LEN),
+          .CORE_INDEX(CORE_D),
+          .NUM_IN    (D_IN),
+          .NUM_OUT   (D_OUT)
+      ) u_core_d (
+          .clk     (clk),
+          .shift   (core_shift[CORE_D]),
+          .se      (core_se[CORE_D]),
+          .capture (d_capture),
+          .si      (d_scan),
+          .so      (core_so[64*CORE_D+:64]),
+          .core_in (d_core_in),
+          .core_out(d_core_out)
+      );
+
+      fr_wrap_monitor #(
+          .NUM_IN  (D_IN),
+          .NUM_OUT (D_OUT),
+          .SAFE_IN (SAFE_IN_D),
+          .SAFE_OUT(SAFE_OUT_D)
+      ) u_monitor_d (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .cycle     (cycle),
+          .scan_en   (scan_en),
+          .se        (core_se[CORE_D]),
+          .mode      (core_mode[2*CORE_D+:2]),
+          .fabric_in (d_fabric_in),
+          .core_in   (d_core_in),
+          .core_out  (d_core_out),
+          .fabric_out(d_fabric_out)
+      );
+    end
+  endgenerate
+
   // plain cores on the other nodes, node n in capture domain n mod NUM_DOMAINS
   genvar n;
   generate
     for (n = 0; n < NUM_NODES; n = n + 1) begin : g_core
-      if (n != CORE_A && n != CORE_B && n != CORE_C) begin : g_plain
+      if (n != CORE_A && n != CORE_B && n != CORE_C && n != CORE_D) begin : g_plain
         fr_core_model #(
             .CHAIN_LEN (CHAIN_LEN),
             .CORE_INDEX(n)

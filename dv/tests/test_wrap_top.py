@@ -1,22 +1,22 @@
 # Core wrapper at the top: inward and outward tests, mode changes, reset and safe values
 import copy
+import os
 import random
 
 import cocotb
 import pytest
 from cocotb.triggers import FallingEdge, RisingEdge
-from cocotb_tools.runner import get_results
 
-import fr_runner
 from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field
-from fr_pads import ScanBench, run_cocotb
+from fr_pads import NUM_DOMAINS, ScanBench, run_cocotb
 from fr_scan_stimulus import with_expected, x_free_masks
 from model.fr_scan_model import (
     BRIDGE_AND, BRIDGE_OR, CHAINS, FLAG_CAPTURE, FLAG_UNLOAD_ONLY, FUNCTIONAL, INWARD, LAG, OUTWARD, SAFE, STATUS,
     STUCK_0, STUCK_1, CrossWires, Encoder, NodeConfig, WireFault, WrappedCore, apply_fault, compare,
     config_reject_reason, disabled, normal, packet, payload_slot)
 
-NUM_NODES = 4
+# four nodes in CI; the regression build adds node 4 with core D
+NUM_NODES = int(os.environ.get("FR_NUM_NODES", "4"))
 CORE_A = 1
 CORE_B = 2
 A_TO_B = 72
@@ -34,7 +34,16 @@ C_OUT = 2
 SAFE_IN_C = 0
 SAFE_OUT_C = 0b10
 C_FABRIC_IN = 1
-WRAPPED = (CORE_C, CORE_A, CORE_B)
+# core D has 512 inputs and 512 outputs, the most a wrapper takes, so 16 cells on every segment
+CORE_D = 4
+D_IN = 512
+D_OUT = 512
+SAFE_IN_D = _SAFE.getrandbits(D_IN)
+SAFE_OUT_D = _SAFE.getrandbits(D_OUT)
+D_FABRIC_IN = _SAFE.getrandbits(D_IN)
+D_SHIFTS = 32
+HAS_D = NUM_NODES > CORE_D
+WRAPPED = (CORE_C, CORE_A, CORE_B) + ((CORE_D,) if HAS_D else ())
 
 # A and B have 112 cells, two on chains 0 to 47 and one on the rest, so 18 shifts fill every wrapped chain
 WRAPPED_SHIFTS = 18
@@ -52,28 +61,47 @@ MONITOR_ERRORS = ("safe_out_errors", "safe_in_errors", "through_errors", "other_
 TB_ERRORS = ("se_errors", "reset_mode_errors")
 
 
+def with_d(configs, d_config):
+    """The CONFIG words with core D's appended when the build has it."""
+    return configs + [d_config] if HAS_D else configs
+
+
+def for_wrapped(modes):
+    return {n: m for n, m in modes.items() if n in WRAPPED}
+
+
 class WrapBench(ScanBench):
-    """ScanBench on fr_wrap_tb, with cores A, B and C behind wrappers in the model."""
+    """ScanBench on fr_wrap_tb, with cores A, B, C and D behind wrappers in the model."""
 
     def __init__(self, dut, seed=1, gaps=0.0):
         super().__init__(dut, gaps=gaps, seed=seed, num_nodes=NUM_NODES)
         self.model.wrap(CORE_A, B_TO_A, A_TO_B, SAFE_IN_A, SAFE_OUT_A)
         self.model.wrap(CORE_B, A_TO_B, B_TO_A, SAFE_IN_B, SAFE_OUT_B)
         self.model.wrap(CORE_C, C_IN, C_OUT, SAFE_IN_C, SAFE_OUT_C)
-        self.model.fabric = CrossWires(CORE_A, CORE_B, A_TO_B, B_TO_A, tied={CORE_C: C_FABRIC_IN})
+        tied = {CORE_C: C_FABRIC_IN}
+        if HAS_D:
+            self.model.wrap(CORE_D, D_IN, D_OUT, SAFE_IN_D, SAFE_OUT_D)
+            tied[CORE_D] = D_FABRIC_IN
+        self.model.fabric = CrossWires(CORE_A, CORE_B, A_TO_B, B_TO_A, tied=tied)
 
     def core(self, n):
         names = {CORE_A: "u_core_a", CORE_B: "u_core_b", CORE_C: "u_core_c"}
         if n in names:
             return getattr(self.dut, names[n])
+        if n == CORE_D:
+            return self.dut.g_wrap_d.u_core_d
         return self.dut.g_core[n].g_plain.u_core
 
     def monitor(self, n):
+        if n == CORE_D:
+            return self.dut.g_wrap_d.u_monitor_d
         return getattr(self.dut, {CORE_A: "u_monitor_a", CORE_B: "u_monitor_b", CORE_C: "u_monitor_c"}[n])
 
     async def start(self):
         dut = self.dut
         dut.c_fabric_in.value = C_FABRIC_IN
+        if HAS_D:
+            dut.g_wrap_d.d_fabric_in.value = D_FABRIC_IN
         dut.run_a.value = 0
         dut.run_b.value = 0
         dut.fault_count.value = 0
@@ -235,8 +263,8 @@ async def test_inward_functional_neighbour(dut):
     # B's domain is left out, and A's takes two pulses, so A's output cells capture twice
     await bench.set_domains(jtag, 0xF & ~(1 << CORE_B), [1, 2, 1, 1])
 
-    configs = [normal(8, 16, warmup=2), compare(8, 1, WRAPPED_SHIFTS, warmup=4, mode=INWARD), disabled(FUNCTIONAL),
-               disabled(SAFE)]
+    configs = with_d([normal(8, 16, warmup=2), compare(8, 1, WRAPPED_SHIFTS, warmup=4, mode=INWARD),
+                      disabled(FUNCTIONAL), disabled(SAFE)], disabled(SAFE))
     bench.submit(model.config_packet(configs))
     bench.submit(model.mask_packet(x_free_masks(model)))
     await bench.quiet()
@@ -303,7 +331,8 @@ async def test_inward_functional_neighbour(dut):
     assert len(bench.changes()) == changes, "a mode or scan enable changed with the head unconfigured"
 
     bench.check_timing()
-    seen_cycles = bench.check_wrappers({CORE_A: [INWARD], CORE_B: [FUNCTIONAL], CORE_C: [FUNCTIONAL]})
+    seen_cycles = bench.check_wrappers(for_wrapped({CORE_A: [INWARD], CORE_B: [FUNCTIONAL], CORE_C: [FUNCTIONAL],
+                                                    CORE_D: [SAFE]}))
     dut._log.info(f"monitored cycles: {seen_cycles}")
 
 
@@ -370,8 +399,12 @@ async def test_outward_wires(dut):
     await bench.start()
     rng = random.Random(2)
     model = bench.model
-    configs = [disabled(SAFE), normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=OUTWARD),
-               normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=OUTWARD), normal(4, 16, warmup=1)]
+    # A's and B's domains pulse in different cycles, which outward capture does not mind
+    bench.clkctl(CORE_A % NUM_DOMAINS).delay.value = 3
+    bench.clkctl(CORE_B % NUM_DOMAINS).delay.value = 6
+    configs = with_d([disabled(SAFE), normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=OUTWARD),
+                      normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=OUTWARD), normal(4, 16, warmup=1)],
+                     disabled(OUTWARD))
     bench.submit(model.config_packet(configs))
     bench.submit(model.mask_packet(x_free_masks(model)))
     await bench.quiet()
@@ -424,7 +457,7 @@ async def test_outward_wires(dut):
     dut._log.info(f"{len(found)} of {len(faults) - clean} wire faults found, {clean} fault-free patterns passed")
     assert not missed, f"{len(missed)} wire faults not found, first {missed[:4]}"
     bench.check_timing()
-    bench.check_wrappers({CORE_A: [OUTWARD], CORE_B: [OUTWARD], CORE_C: [SAFE]})
+    bench.check_wrappers(for_wrapped({CORE_A: [OUTWARD], CORE_B: [OUTWARD], CORE_C: [SAFE], CORE_D: [OUTWARD]}))
 
 
 # mode changes
@@ -442,15 +475,17 @@ MODE_PLAN = [
 ]
 
 
-# core C's mode at each step
+# the modes of cores C and D at each step
 C_MODES = [OUTWARD, SAFE, INWARD, FUNCTIONAL, OUTWARD, INWARD, SAFE, FUNCTIONAL]
+D_MODES = [INWARD, OUTWARD, FUNCTIONAL, SAFE, INWARD, SAFE, OUTWARD, FUNCTIONAL]
 
 
-def plan_configs(step, c_mode):
+def plan_configs(step, c_mode, d_mode):
     a_mode, a_on, b_mode, b_on = step
     wrapped = [normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=mode) if on else disabled(mode)
                for mode, on in ((a_mode, a_on), (b_mode, b_on))]
-    return [normal(4, 16, warmup=1, mode=c_mode), wrapped[0], wrapped[1], disabled(SAFE if a_on else INWARD)]
+    return with_d([normal(4, 16, warmup=1, mode=c_mode), wrapped[0], wrapped[1], disabled(SAFE if a_on else INWARD)],
+                  normal(4, D_SHIFTS, warmup=1, mode=d_mode))
 
 
 def bad_crc(words):
@@ -481,10 +516,10 @@ async def test_mode_changes(dut):
     model = bench.model
     good_configs = []
     for index, step in enumerate(MODE_PLAN):
-        configs = plan_configs(step, C_MODES[index])
+        configs = plan_configs(step, C_MODES[index], D_MODES[index])
         if index == 4:
             # dropped CONFIGs that would change every mode, each right behind a capture PATTERN
-            other = plan_configs((SAFE, True, SAFE, True), SAFE)
+            other = plan_configs((SAFE, True, SAFE, True), SAFE, SAFE)
             bench.submit(bad_crc(model.config_packet(other)))
             bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
             reserved = [NodeConfig(**{**vars(c), "reserved": 1}) if n == CORE_A else c for n, c in enumerate(other)]
@@ -534,7 +569,7 @@ async def test_mode_changes(dut):
     dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers")
     bench.check_timing()
     every = [FUNCTIONAL, INWARD, OUTWARD, SAFE]
-    bench.check_wrappers({CORE_A: every, CORE_B: every, CORE_C: every})
+    bench.check_wrappers({n: every for n in WRAPPED})
 
 
 # rst_n alone in mid-pattern
@@ -565,8 +600,8 @@ async def test_reset_mid_pattern(dut):
     await bench.start()
     rng = random.Random(4)
     model = bench.model
-    configs = [normal(8, 16, warmup=2), normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=INWARD),
-               disabled(SAFE), disabled(OUTWARD)]
+    configs = with_d([normal(8, 16, warmup=2), normal(8, WRAPPED_SHIFTS, warmup=2, outputs_code=3, mode=INWARD),
+                      disabled(SAFE), disabled(OUTWARD)], normal(4, D_SHIFTS, warmup=1, mode=OUTWARD))
     bench.submit(model.config_packet(configs))
     bench.submit(model.mask_packet(x_free_masks(model)))
     for _ in range(2):
@@ -622,7 +657,8 @@ async def test_reset_mid_pattern(dut):
     bench.check_modes()
     bench.check_cores()
     bench.check_timing()
-    bench.check_wrappers({CORE_A: [INWARD, FUNCTIONAL], CORE_B: [SAFE, FUNCTIONAL], CORE_C: [FUNCTIONAL]})
+    bench.check_wrappers(for_wrapped({CORE_A: [INWARD, FUNCTIONAL], CORE_B: [SAFE, FUNCTIONAL],
+                                      CORE_C: [FUNCTIONAL], CORE_D: [OUTWARD, FUNCTIONAL]}))
 
 
 def test_wrapper_model_layout():
@@ -664,11 +700,13 @@ def wrap_parameters():
         "SAFE_IN_B": f"{A_TO_B}'h{SAFE_IN_B:x}", "SAFE_OUT_B": f"{B_TO_A}'h{SAFE_OUT_B:x}",
         "CORE_C": CORE_C, "C_IN": C_IN, "C_OUT": C_OUT,
         "SAFE_IN_C": f"{C_IN}'h{SAFE_IN_C:x}", "SAFE_OUT_C": f"{C_OUT}'h{SAFE_OUT_C:x}",
+        "CORE_D": CORE_D, "D_IN": D_IN, "D_OUT": D_OUT,
+        "SAFE_IN_D": f"{D_IN}'h{SAFE_IN_D:x}", "SAFE_OUT_D": f"{D_OUT}'h{SAFE_OUT_D:x}",
     }
 
 
-def run_wrap(**kwargs):
-    run_cocotb("test_wrap_top", "tb_wrap", num_nodes=NUM_NODES, toplevel="fr_wrap_tb",
+def run_wrap(name="tb_wrap", num_nodes=4, **kwargs):
+    run_cocotb("test_wrap_top", name, num_nodes=num_nodes, toplevel="fr_wrap_tb",
                sources=("dv/models/fr_wcore_model.sv", "dv/models/fr_wrap_monitor.sv", "dv/tb/fr_wrap_tb.sv"),
                parameters=wrap_parameters(), **kwargs)
 
@@ -677,20 +715,12 @@ def test_wrap_top():
     run_wrap()
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="from this initial state the wrapper checker's a_cell_update fails at the first clk edge")
+@pytest.mark.regression
+def test_wrap_top_largest():
+    """The same tests with core D, whose 1,024 wrapper cells double the build time."""
+    run_wrap("tb_wrap_n5", num_nodes=5)
+
+
 def test_wrap_top_initial_state():
-    """A second random initial state, on the two shortest tests. Only cocotb tests that ran and failed count
-    as the known failure; a build or simulator fault without results stays an error."""
-    cases = ["test_mode_changes", "test_reset_mid_pattern"]
-    results = fr_runner.BUILD / "tb_wrap" / "results_test_wrap_top_selected.xml"
-    results.unlink(missing_ok=True)
-    try:
-        run_wrap(seed=2, testcase=cases)
-    except RuntimeError:
-        if not results.exists():
-            raise
-        total, failed = get_results(results)
-        if total != len(cases) or not failed:
-            raise
-        raise AssertionError(f"{failed} of {total} cocotb tests failed") from None
+    """A second random initial state, on the two shortest tests."""
+    run_wrap(seed=2, testcase=["test_mode_changes", "test_reset_mid_pattern"])
