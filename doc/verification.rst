@@ -595,11 +595,13 @@ and the cycle of every returned word.
      - eight CONFIGs, each right behind a capture PATTERN, take A, B, C and D
        through all four modes and switch nodes on and off, with a CONFIG
        that fails its CRC-16 and one with the reserved bit set among them.
-       Responses match the model, which captures under the mode in effect
-       before the CONFIG. Every change of a node's mode or scan enable comes
-       NUM_NODES - n cycles before its CONFIG's returned trailer and at least
-       2 x NUM_NODES + 12 cycles after the capture request before it, which
-       is the earliest a CONFIG forwarded after the release can arrive. None
+       The clock controllers acknowledge 24 cycles late, so every CONFIG has
+       been checked long before the release and must wait for it. Responses
+       match the model, which captures under the mode in effect before the
+       CONFIG. Every change of a node's mode or scan enable comes NUM_NODES -
+       n cycles before its CONFIG's returned trailer and at least 2 x
+       NUM_NODES + 36 cycles after the capture request before it, which is
+       the earliest a CONFIG forwarded after the release can arrive. None
        comes inside a capture, and the dropped CONFIGs change nothing
    * - ``test_reset_mid_pattern``
      - ``rst_n`` alone after seven shifts of an inward pattern of A, with
@@ -695,6 +697,12 @@ unit's ports.
    * - ``cov_capture_timeout``
      - ``fr_cap``
      - the sticky TIMEOUT bit sets
+   * - ``cov_wrap_capture_inward``, ``cov_wrap_capture_outward``
+     - ``fr_wrap``
+     - a capture enable without a shift in INWARD or OUTWARD
+   * - ``cov_config_waits_capture``
+     - ``fr_top``
+     - an accepted CONFIG waits for the capture sequence to go idle
    * - ``cov_march_write_0``, ``cov_march_write_1``, ``cov_march_read_0``,
        ``cov_march_read_1``
      - ``fr_mbist``

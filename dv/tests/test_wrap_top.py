@@ -110,6 +110,7 @@ class WrapBench(ScanBench):
         await super().start()
         await FallingEdge(dut.clk)
         dut.change_count.value = 0
+        self.start_cycle = self.cycle
         self.error_base = self.wrapper_errors()
         self.mode_base = self.mode_cycles()
 
@@ -155,6 +156,11 @@ class WrapBench(ScanBench):
             f"{want_se:0{NUM_NODES}b}"
 
     # logs
+    def requests(self):
+        """Cycles in which capture requests rose since the start; the first edge of a simulation can log one
+        from the random initial state."""
+        return [cycle for cycle, _, _ in self.request_log if cycle >= self.start_cycle]
+
     def changes(self):
         """(cycle, core_mode, core_se) of each logged change."""
         dut = self.dut
@@ -475,6 +481,10 @@ MODE_PLAN = [
 ]
 
 
+# The clock controllers acknowledge this late in the mode-change test, so that a CONFIG right behind a capture
+# PATTERN is checked well before the release and has to wait for it.
+CAPTURE_DELAY = 24
+
 # the modes of cores C and D at each step
 C_MODES = [OUTWARD, SAFE, INWARD, FUNCTIONAL, OUTWARD, INWARD, SAFE, FUNCTIONAL]
 D_MODES = [INWARD, OUTWARD, FUNCTIONAL, SAFE, INWARD, SAFE, OUTWARD, FUNCTIONAL]
@@ -514,6 +524,8 @@ async def test_mode_changes(dut):
     await bench.start()
     rng = random.Random(3)
     model = bench.model
+    for domain in range(NUM_DOMAINS):
+        bench.clkctl(domain).delay.value = CAPTURE_DELAY
     good_configs = []
     for index, step in enumerate(MODE_PLAN):
         configs = plan_configs(step, C_MODES[index], D_MODES[index])
@@ -554,17 +566,19 @@ async def test_mode_changes(dut):
         if seen != expected:
             problems.append(f"node {node}: changes (cycle, mode, se) {seen}, expected {expected}")
 
-        # The CONFIG leaves the head after the release, which comes 2p + 6 cycles after the requests with
-        # SETTLE, WINDOW and p of 1, and its trailer is 2 x NUM_NODES + 2 ring words behind its header.
-        requests = [cycle for cycle, _, _ in bench.request_log]
+        # The CONFIG leaves the head after the release, which comes 2p + 6 cycles plus the acknowledge delay
+        # after the requests with SETTLE, WINDOW and p of 1, and its trailer is 2 x NUM_NODES + 2 ring words
+        # behind its header.
+        requests = bench.requests()
         for cycle, _, _ in seen:
             before = [r for r in requests if r < cycle]
-            if before and cycle < before[-1] + 8 + 2 * NUM_NODES + 4:
+            if before and cycle < before[-1] + 8 + CAPTURE_DELAY + 2 * NUM_NODES + 4:
                 problems.append(f"node {node}: change in cycle {cycle}, request of the capture before it in "
                                 f"cycle {before[-1]}")
     assert not problems, "mode and scan-enable changes:\n  " + "\n  ".join(problems)
-    gaps = [cycle - max(r for r, _, _ in bench.request_log if r < cycle)
-            for cycle, _, _ in node_timelines(changes, CORE_A) if any(r < cycle for r, _, _ in bench.request_log)]
+    requests = bench.requests()
+    gaps = [cycle - max(r for r in requests if r < cycle)
+            for cycle, _, _ in node_timelines(changes, CORE_A) if any(r < cycle for r in requests)]
     dut._log.info(f"core A's mode changes come {gaps} cycles after the capture request before them")
     dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers")
     bench.check_timing()
