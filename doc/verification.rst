@@ -91,7 +91,7 @@ Times below were taken on a loaded machine.
        capture side and TCK writes free, ``NUM_NODES`` 2
      - abc pdr
      - unbounded
-     - PASS, 12 s
+     - PASS, 22 s
    * - ``fr_host.cover``
      - a PATTERN header reaches the ring, so the proof above is not vacuous
      - smtbmc boolector

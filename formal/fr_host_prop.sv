@@ -93,6 +93,10 @@ module fr_host_prop #(
     if (rst_n) cover (pattern_header);
     if (rst_n) cover (host_quiet && ring_used);
     if (rst_n && host_quiet) assert (!ring_inside);
+    // Lemma for PDR: while a CONFIG is stored, checked or waits for an idle
+    // capture, no packet is open on the ring. Without it the proof above no
+    // longer converges once a checked CONFIG can wait.
+    if (rst_n && (u_dut.state_q == 4'd6 || u_dut.state_q == 4'd7 || u_dut.state_q == 4'd8)) assert (!ring_inside);
     if (rst_n && pattern_header) begin
       assert (!host_unconfigured);
       assert (config_committed);
