@@ -9,9 +9,9 @@ export TMPDIR := /tmp
 all: lint elab test
 
 # each build is its own target, so make -j lints and elaborates them side by side
-LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-checkers
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-checkers lint-fr_wrap
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
-.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS) elab-fr_wrap
 
 lint: regcheck $(LINT_TARGETS)
 
@@ -26,15 +26,28 @@ lint-checkers:
 	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_top
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_top
 
+# the core wrapper sits outside fr_top, so it is linted and elaborated as a top of its own
+lint-fr_wrap:
+	@echo "lint fr_wrap: verilator, slang"
+	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f --top-module fr_wrap
+	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_wrap
+	@slang -q -f rtl/fr_top.f --top fr_wrap
+	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_wrap
+
 regcheck:
 	$(PYTHON) tools/check_regs.py rtl/include/fr_seg.vh sw/fr_regs.h
 
-elab: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS) elab-fr_wrap
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p build
 	@echo "elab $*"
 	@FR_FILELIST=rtl/$*.f yosys -q -l build/elab_$*.log -c tools/elab.tcl
+
+elab-fr_wrap:
+	@mkdir -p build
+	@echo "elab fr_wrap"
+	@FR_FILELIST=rtl/fr_top.f FR_TOP=fr_wrap yosys -q -l build/elab_fr_wrap.log -c tools/elab.tcl
 
 JOBS ?= $(shell nproc)
 FR_BUILD_DIR ?= $(CURDIR)/build/sim
