@@ -38,6 +38,7 @@ GROUP_SECONDS = {
     "test_mem_model": 130,
     "tb_nocmp_n16": 230,
     "test_bira_unit_test_bira_maps[g3-norow]": 115,
+    "test_wrap_top": 200,
     "test_tap_top": 110,
     "test_tap_unit": 55,
     "test_node_unit": 45,

@@ -19,10 +19,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# A collar has about one port per cell and a group mux more than three, so
-# their cores are sized for the pins rather than for the cells.
+# A collar has about one port per cell, a group mux more than three and the
+# core wrapper about three for every four cells, so their cores are sized for
+# the pins rather than for the cells.
 FR_UTILIZATION_fr_coll = 8
 FR_UTILIZATION_fr_grp = 6
+FR_UTILIZATION_fr_wrap = 8
 export CORE_UTILIZATION = $(or $(FR_UTILIZATION_$(FR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
