@@ -128,10 +128,29 @@ def shuffled(items, seed, count):
     return [line.split("\t", 3) for line in out.splitlines()]
 
 
-def draw(count, seed):
+def changed_lines(revision):
+    """(file, line) of every RTL line added or changed since a revision, for a draw over new work."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--"] + UNIT_DIRS, cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update((path, number) for number in range(first, first + length))
+    return lines
+
+
+def draw(count, seed, since=None):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [c for c in candidates() if (c[1], c[3]) not in taken]
+    if since:
+        changed = changed_lines(since)
+        pool = [c for c in pool if (c[1], c[2]) in changed]
     picked = []
     for kind in ("control", "data"):
         share = count // 2 if kind == "control" else count - count // 2
@@ -454,9 +473,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", os.cpu_count() or 2)))
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--since", help="draw only from RTL lines added or changed since this revision")
     args = parser.parse_args()
     if args.action == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.since)
         return 0
     if args.action == "list":
         counts = {}
