@@ -734,8 +734,9 @@ unit's ports.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults drawn by ``tools/mutants.py``
-(half in control logic), each with the test that should catch it. They are
+``dv/mutants.tsv`` holds 34 one-line faults drawn by ``tools/mutants.py``
+(half in control logic; M37 to M40 come from a later draw over the lines that
+the core wrapper added or changed), each with the test that should catch it. They are
 deliberate test bugs, applied to a copy of the tree, never to the product.
 ``make mutants`` runs each on its copy; a mutant is killed when one of its
 tests fails on a check (an error of the test environment, such as a missing
