@@ -60,6 +60,13 @@ an IEEE 1149.1 TAP.
   and capture updates wait for the next pad packet boundary. The capture segment reads back the
   last values written, so a pending change can be withdrawn. During a `clk` reset the status read
   from TCK shows the reset state.
+- Core-boundary wrapper (`fr_wrap`), placed by the integrator around a core outside `fr_top`: up
+  to 512 input and 512 output cells in 64 segments in front of the core's chains, modes FUNCTIONAL,
+  INWARD, OUTWARD and SAFE from each node's CONFIG word, changed only at a committed CONFIG trailer
+  and never inside a capture, and a scan enable per core (`core_se`) that stays low for a bypassed
+  core. Every functional input and output of a wrapped core passes one gate of the wrapper (an AO22,
+  or an AO221 where its safe value is 1) in every mode, which is the wrapper's cost on the
+  functional path.
 - Build options: no on-chip compare (`rtl/fr_top_nocmp.f`), reload-only fuses
   (`rtl/fr_top_reload.f`), no row redundancy (`rtl/fr_top_norow.f`).
 
@@ -86,8 +93,8 @@ Python packages and ccache are pinned in `.ci/run`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each of the four builds and on the checkers; the register header check |
-| `make elab` | Yosys reads each build and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on each of the four builds, on the checkers and on `fr_wrap` as a top of its own; the register header check |
+| `make elab` | Yosys reads each build and `fr_wrap` and fails on any latch outside the clock gate, combinational loop, undriven or multiply driven net |
 | `make test` | the cocotb tests on Verilator (`python3 -m pytest dv/tests`), with line, branch and cover-point coverage collected |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90 percent of lines or branches or on an unhit cover point of the verification plan |
 | `make formal` | the SymbiYosys tasks that CI runs (`formal/Makefile`) |
@@ -118,26 +125,29 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 
 | Item | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,176 cells, 223 ps slack | `make synth` |
+| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,190 cells, 188 ps slack | `make synth` |
+| Core wrapper cell | at most 5 cells per cell (architecture budget) | 523 cells for 64 inputs and 64 outputs, 4.09 per cell, 700 ps slack | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 223 ps, `fr_node`); missed by the whole `fr_top` at 182 ps, on a `fr_bira` group 1 allocator path that gives 238 ps in `fr_bira` alone | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 188 ps, `fr_node`); whole `fr_top` 273 ps, but 182 ps on the release 1.0 revision (see the known issues) | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 93.15 percent of lines and 95.18 percent of branches on release 1.0 (2-job CI run), every cover point of the verification plan hit, 35 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 30 in the table (15 control, 15 data path), as run on the revision before release 1.0: 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
+| Mutants | every one killed, at most two waived | 34 in the table (17 control, 17 data path). M37 to M40, drawn over the core wrapper and its node and head lines, were each killed on their copies (M37, M38 and M40 by `test_wrap_top`, M39 by `test_scan_stress`); the other 30, as run on the revision before release 1.0: 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a machine busy with other builds, empty HOME, on the revision before release 1.0: 101.6 minutes, 149 passed, 0 failed (lint 44 s, elab 35 s, `make test` 4,006 s with formal beside it for 1,719 s, mutants 1,965 s), which misses the bound. Mutants that run only their killing cocotb test, formal beside the mutant stage as well, three capture patterns per efficiency seed, a table CRC-16 in the model and one build fewer were added after it; a 2-job run of release 1.0 passed its test stage in 4,165 s (144 passed, 7 expected failures, formal beside it and done before the mutants) and lint, elab and coverage in 80 s, and was in its mutant stage at 73 minutes when this was written, so the bound is not confirmed. 8 jobs: 21.8 minutes on an idle machine two revisions before release 1.0; not measured since | `bash .ci/run` |
 
-`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_coll` and `fr_top` were
-synthesized on the RTL of release 1.0, and the other units on earlier revisions with the same RTL:
+`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_wrap`
+and `fr_top` were synthesized on the RTL of this revision, `fr_coll` on that of release 1.0, and the
+other units on earlier revisions with the same RTL:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 5,954 | 385 | 0 |
-| `fr_node` | per-core slot | 2,176 | 223 | 0 |
+| `fr_host` | default | 6,018 | 415 | 0 |
+| `fr_node` | per-core slot | 2,190 | 188 | 0 |
+| `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
 | `fr_cap` | default | 1,324 | 875 | 0 |
 | `fr_tap` | default | 5,371 | 1,159 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
@@ -145,25 +155,28 @@ synthesized on the RTL of release 1.0, and the other units on earlier revisions 
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,154 | 238 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
-| `fr_top` | default, whole design | 77,344 | 182 | 0 |
+| `fr_top` | default, whole design | 78,037 | 273 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
 2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
 
-`make pnr` laid out all nine units, each from its `make synth` netlist, one flow config and one SDC
+`make pnr` laid out all ten units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
 and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-Every unit was laid out on the RTL of release 1.0: `fr_coll` on the release revision itself, and
-the other eight on earlier revisions whose RTL of that unit is the same as the release's.
+`fr_coll` was laid out on the release 1.0 revision, and `fr_wrap` and `fr_node` on the revision
+that adds the core wrapper. The other units were laid out on earlier revisions whose RTL of that unit
+is the same as now, except `fr_host`, whose row is from the RTL before the core wrapper's CONFIG
+wait and MODE check.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
 | `fr_coll` (1,024 x 64) | 638 / 1,174 | 355 / 461 | 27 / 29 |
 | `fr_grp` (group 1) | 393 / 962 | 763 / 1,092 | 10 / 21 |
 | `fr_cap` | 1,324 / 1,782 | 675 / 1,075 | 24 / 31 |
-| `fr_node` (per-core slot) | 2,176 / 2,713 | 267 / 382 | 19 / 33 |
+| `fr_node` (per-core slot) | 2,190 / 2,721 | 338 / 414 | 15 / 31 |
+| `fr_wrap` (64 in, 64 out) | 523 / 1,121 | 555 / 751 | 21 / 26 |
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
 | `fr_tap` | 5,371 / 7,335 | 997 / 1,214 | 31 / 21 |
@@ -208,7 +221,8 @@ that remain at release are listed below.
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
 tests are marked as expected failures (strict), so CI shows them and does not fail on them.
 
-- Per-core slot area: 2,176 cells against 1,200 (`make synth`), missed after two designs.
+- Per-core slot area: 2,190 cells against 1,200 (`make synth`), missed after two designs; 2,176
+  before the wrapper's mode register and scan-enable gate.
   The node that parsed the CONFIG in place gave 2,086; taking the geometry from the head removed the
   cross-word adders and comparators but the slot engine that accepts any stride costs more. Most
   cells are in the bit-granular slot logic: position tracking about 405, slot extraction 364 and
@@ -217,11 +231,14 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   designs (9,151 before the second). The column bitmaps of the table with their votes and column
   searches take about 4,000 cells (the cell table is in the architecture document); a table that
   kept column indices instead of bitmaps would be far smaller, but the requirements fix bitmaps.
-- Whole-design setup slack: `fr_top` gives 182 ps against 188 in `make synth`, on the group 1
-  allocator path of `fr_bira` (table valid flags to the second row pick), which gives 238 ps when
-  `fr_bira` is synthesized alone and 220 ps in the `fr_top` of the revision before. The flat ABC
-  mapping of the whole design moves this path by tens of picoseconds; the layout of `fr_bira` meets
-  timing at both corners. The path is not pipelined further in this release.
+- Whole-design setup slack: on the release 1.0 revision `fr_top` gave 182 ps against 188 in `make
+  synth`, on the group 1 allocator path of `fr_bira` (table valid flags to the second row pick),
+  which gives 238 ps when `fr_bira` is synthesized alone. The `fr_top` of the revision before gave
+  220 ps and that of this revision 273 ps, so the flat ABC mapping of the whole design moves this
+  path by tens of picoseconds with changes elsewhere. The layout of `fr_bira` meets timing at both
+  corners. The path is not pipelined further.
+- `fr_host` was not laid out again after the core wrapper's CONFIG wait and MODE check; its layout
+  figures are from the RTL before them.
 - Bus efficiency below 97 percent whenever F is 124 bits or less (seeds 1, 2, 4, 5, 7, 14 and
   no-compare seed 1, expected failures): the cores shift at most once per four cycles, which bounds
   the figure at F / 128.
@@ -257,12 +274,20 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
+- `fr_node` has exactly the 188 ps of setup slack that the budget asks for, with no margin; its
+  worst path (ring valid to a mask clock-gate enable) is the one it had at 223 ps, mapped otherwise.
+- The wrapper tests do not run 3 or 4 capture pulses, timeouts or dead domains with wrapped cores,
+  a TCK update while a CONFIG waits for a capture, the reduced builds, rings of more than five
+  nodes, bridges between wires that are not neighbours or several faults at once, or compare mode
+  in the outward test. The largest wrapper (512 inputs and 512 outputs) runs only in `make
+  regression`.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
 - CI with 2 jobs: the revision before release 1.0 took 101.6 minutes, over the 100-minute bound,
   and the run of release 1.0 after the cost changes had not finished when this was written, so the
-  bound is not confirmed. The 8-job time was not measured on release 1.0.
+  bound is not confirmed. The 8-job time was not measured on release 1.0, and neither time on the
+  revision that adds the core wrapper, whose tests and four mutant rows add to both.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
