@@ -15,8 +15,10 @@ PROOFS := \
   fr_node_ring.bmc \
   fr_fuse.chain_program_reload \
   fr_fuse.chain \
+  fr_wrap.segments \
   fr_host.prove \
   fr_node_ring.prove \
+  fr_wrap.modes \
   fr_hs.resets \
   fr_hs.prove \
   fr_hs.cover \
