@@ -137,6 +137,21 @@ Times below were taken on a loaded machine.
      - smtbmc yices, k-induction
      - unbounded, induction depth 2
      - PASS, 15 s
+   * - ``fr_wrap.modes``
+     - the wrapper's mode table for ``core_in`` and ``fabric_out``, the
+       shift, capture or hold of every cell, and the segment outputs, from
+       any cell values, with mode, strobes and all inputs free in every
+       cycle; ``NUM_IN`` 3 and ``NUM_OUT`` 2 under all 32 safe values
+     - abc pdr
+     - unbounded
+     - PASS, 14 to 39 s
+   * - ``fr_wrap.segments``
+     - the same on segments three cells deep (``NUM_IN`` 66 and ``NUM_OUT``
+       67) and on the 66 by 3 example of the interface, one fixed safe
+       pattern each
+     - abc pdr
+     - unbounded
+     - PASS, 29 to 50 s
 
 The slot invariant
 ~~~~~~~~~~~~~~~~~~
@@ -241,6 +256,36 @@ each proved with the rule. Forcing every bit to be pulsed makes it fail. In
 simulation the rule is also checked by ``a_pulse_reads_zero`` in
 ``fr_fuse_chk``: every pulse must follow a sense of its word that read the bit
 as 0, with no pulse of that bit since.
+
+Core wrapper
+~~~~~~~~~~~~
+
+``formal/fr_wrap_prop.sv`` drives ``fr_wrap`` with the shift strobe, the
+capture enable, the mode, ``si`` and the functional inputs free in every
+cycle. The cells have no reset, so the proof starts from any cell values.
+``formal/fr_wrap_ref.sv`` checks each wrapper against the mode table and the
+cell rules of the interface specification. It reads cell ``k`` from the
+wrapper's ``cell_q`` and places it in segment ``k mod 64`` at depth
+``k div 64``. After every edge a cell must hold what the cell before it (or
+``si``) held on a shift, its functional input on a capture in a mode that
+captures it, and its own value otherwise. ``so[c]`` must carry the deepest
+cell of segment ``c``, or ``si[c]`` where the segment is empty. Each check
+needs only the step before it, so the proof covers every state.
+
+The segment count is fixed at 64, so the ``modes`` task has one cell in each
+of five segments and 59 empty ones. It runs 32 copies of the wrapper, one for
+each ``SAFE_IN`` and ``SAFE_OUT`` value. The ``segments`` task adds segments
+two and three cells deep, with input and output cells at depth 1.
+
+We checked that the proof can fail by planting one-line faults in copies of
+``fr_wrap`` and ``fr_wrap_cell``: output cells capturing in OUTWARD, input
+cells holding during a shift, input cells capturing during a shift, ``SAFE_IN``
+driven in INWARD, the INWARD path taken from the scan input, the safe bit of
+every input or every output taken from bit 0, a deeper cell fed from the next
+segment, ``so`` taken from depth 0, and an empty segment driven low. Each of
+the ten failed its task. In simulation the same rules are checked on every
+edge of every wrapper test by ``fr_wrap_chk`` (``a_core_in_*``,
+``a_fabric_out_*``, ``a_cell_update`` and ``a_segment_out``).
 
 Memory test and repair
 ----------------------
