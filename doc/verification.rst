@@ -589,8 +589,9 @@ plain wires. The five-node build of ``make regression`` adds core D on node
 4, with 512 inputs and 512 outputs, the largest wrapper, 16 cells on every
 segment and its inputs tied to a fixed random value. Output
 ``j`` of A drives input ``j`` of B and output ``j`` of B drives input ``j`` of
-A. These 112 wires pass through a fault table that the test fills, one
-stuck-at or bridge fault (or none) for each capture sequence. Each wrapper
+A. These 112 wires pass through a fault table that the test fills, with
+none, one or two stuck-at or bridge faults for each capture sequence. The
+second fault of a pair acts on the wires as the first leaves them. Each wrapper
 takes exactly the clock, shift strobe and capture enable of its core.
 
 The wrapped core model has the chains and capture function of the plain core
@@ -633,9 +634,20 @@ and the cycle of every returned word.
        patterns, then one fault per capture: stuck-at 0 and
        1 on each of the 112 wires and a bridge on each of the 111 pairs of
        neighbouring wires, AND and OR in turn, each with stimulus solved to
-       drive the wire against the fault. Every returned word matches the
-       model of the faulty wires, the unload of every fault's capture differs
-       from the fault-free model and that of the fault-free patterns does not
+       drive the wire against the fault. Then 16 bridges between wires 45
+       apart, most of them joining an A-to-B wire to a B-to-A wire, and six
+       pairs of faults on four different wires in one capture. Every
+       returned word matches the model of the faulty wires, the unload of
+       every fault's capture differs from the fault-free model and that of
+       the fault-free patterns does not, and the unload of each pair also
+       differs from the model with either of its faults alone. The wires are
+       then tested in on-chip compare mode (8 stimulus bits and 2 outputs on
+       A and B) with expected values from the fault-free model. Two
+       fault-free captures pass, a bridge from an A-to-B wire to a B-to-A
+       wire fails B only, and a pair of stuck-at faults, one in each
+       direction, fails both. The sticky fail, pattern and shift read by
+       STATUS match the model of the faulty wires, and a CLEAR follows each
+       STATUS
    * - ``test_mode_changes``
      - eight CONFIGs, each right behind a capture PATTERN, take A, B, C and D
        through all four modes and switch nodes on and off, with a CONFIG
@@ -647,7 +659,18 @@ and the cycle of every returned word.
        n cycles before its CONFIG's returned trailer and at least 2 x
        NUM_NODES + 36 cycles after the capture request before it, which is
        the earliest a CONFIG forwarded after the release can arrive. None
-       comes inside a capture, and the dropped CONFIGs change nothing
+       comes inside a capture, and the dropped CONFIGs change nothing. The
+       capture segment gives A's domain four pulses and those of B and C
+       three, so their inward captures run the core function and the output
+       cell capture three or four times. Then A's clock controller never
+       acknowledges an inward capture of A and B, with TIMEOUT and RELEASE
+       of 1,500. The domain goes dead, the CONFIG right behind that capture
+       returns with CAP_FAULT, and its mode changes come at least TIMEOUT +
+       RELEASE cycles after the request. A FORCE_UNCONFIGURED write made
+       while that CONFIG waits reads back PENDING and is applied after the
+       CONFIG, so the MASK and PATTERN behind it are dropped as unconfigured.
+       The same CONFIG again then runs A and B in OUTWARD, and A's dead
+       domain captures nothing
    * - ``test_reset_mid_pattern``
      - ``rst_n`` alone after seven shifts of an inward pattern of A, with
        random gaps on the pads. Every

@@ -722,9 +722,10 @@ class WireFault:
 
 class CrossWires:
     """Fabric between two wrapped cores: output j of core a drives input j of core b (wires 0 up), and
-    output j of core b drives input j of core a (wires from a's output count up). faults lists one fault
-    (or None) per capture sequence, in order, and no fault applies after the list. tied holds the fixed
-    fabric inputs of other wrapped cores."""
+    output j of core b drives input j of core a (wires from a's output count up). faults lists one entry
+    per capture sequence, in order, and no fault applies after the list. An entry is None, a WireFault or
+    a tuple of WireFaults on different wires, applied in that order. tied holds the fixed fabric inputs
+    of other wrapped cores."""
 
     def __init__(self, a, b, a_to_b, b_to_a, tied=None):
         self.a = a
@@ -744,7 +745,9 @@ class CrossWires:
         (a_value, a_x), (b_value, b_x) = outputs[self.a], outputs[self.b]
         value = (a_value & _ones(self.a_to_b)) | (b_value & _ones(self.b_to_a)) << self.a_to_b
         unknown = (a_x & _ones(self.a_to_b)) | (b_x & _ones(self.b_to_a)) << self.a_to_b
-        value, unknown = apply_fault(self.fault(), value, unknown)
+        entry = self.fault()
+        for fault in entry if isinstance(entry, tuple) else (entry,):
+            value, unknown = apply_fault(fault, value, unknown)
         inputs = {node: (value, 0) for node, value in self.tied.items()}
         inputs[self.b] = (value & _ones(self.a_to_b), unknown & _ones(self.a_to_b))
         inputs[self.a] = (value >> self.a_to_b, unknown >> self.a_to_b)

@@ -132,10 +132,14 @@ module fr_wrap_tb #(
   reg run_b = 1'b0;
 
   // Fault table, set by the tests: entry i applies during capture sequence i counted from the last
-  // restart, and no fault applies past fault_count.
+  // restart, and no fault applies past fault_count. The second fault of an entry acts on the wires as
+  // the first leaves them.
   reg [2:0] fault_kind[0:1023];
   integer fault_wire[0:1023];
   integer fault_other[0:1023];
+  reg [2:0] second_kind[0:1023];
+  integer second_wire[0:1023];
+  integer second_other[0:1023];
   integer fault_count = 0;
   integer fault_sequence = 0;
   reg fault_restart = 1'b0;
@@ -144,14 +148,23 @@ module fr_wrap_tb #(
   reg [2:0] kind_now;
   integer wire_now;
   integer other_now;
+  reg [2:0] second_kind_now;
+  integer second_wire_now;
+  integer second_other_now;
   always @* begin
-    kind_now  = FAULT_NONE;
-    wire_now  = 0;
+    kind_now = FAULT_NONE;
+    wire_now = 0;
     other_now = 0;
+    second_kind_now = FAULT_NONE;
+    second_wire_now = 0;
+    second_other_now = 0;
     if (fault_sequence < fault_count) begin
-      kind_now  = fault_kind[fault_sequence];
-      wire_now  = fault_wire[fault_sequence];
+      kind_now = fault_kind[fault_sequence];
+      wire_now = fault_wire[fault_sequence];
       other_now = fault_other[fault_sequence];
+      second_kind_now = second_kind[fault_sequence];
+      second_wire_now = second_wire[fault_sequence];
+      second_other_now = second_other[fault_sequence];
     end
   end
 
@@ -168,6 +181,7 @@ module fr_wrap_tb #(
   wire [B_TO_A-1:0] b_fabric_out;
   wire [ WIRES-1:0] wire_driven = {b_fabric_out, a_fabric_out};
   reg  [ WIRES-1:0] wire_seen;
+  reg               bridged;
   wire [B_TO_A-1:0] a_fabric_in = wire_seen[WIRES-1:A_TO_B];
   wire [A_TO_B-1:0] b_fabric_in = wire_seen[A_TO_B-1:0];
 
@@ -183,6 +197,22 @@ module fr_wrap_tb #(
       FAULT_BRIDGE_OR: begin
         wire_seen[wire_now]  = wire_driven[wire_now] | wire_driven[other_now];
         wire_seen[other_now] = wire_driven[wire_now] | wire_driven[other_now];
+      end
+      default: ;
+    endcase
+    bridged = 1'b0;
+    case (second_kind_now)
+      FAULT_STUCK_0: wire_seen[second_wire_now] = 1'b0;
+      FAULT_STUCK_1: wire_seen[second_wire_now] = 1'b1;
+      FAULT_BRIDGE_AND: begin
+        bridged = wire_seen[second_wire_now] & wire_seen[second_other_now];
+        wire_seen[second_wire_now] = bridged;
+        wire_seen[second_other_now] = bridged;
+      end
+      FAULT_BRIDGE_OR: begin
+        bridged = wire_seen[second_wire_now] | wire_seen[second_other_now];
+        wire_seen[second_wire_now] = bridged;
+        wire_seen[second_other_now] = bridged;
       end
       default: ;
     endcase

@@ -11,7 +11,7 @@ from fr_jtag import SEG_CAP, SEG_HOST, FrJtag, field
 from fr_pads import NUM_DOMAINS, ScanBench, run_cocotb
 from fr_scan_stimulus import with_expected, x_free_masks
 from model.fr_scan_model import (
-    BRIDGE_AND, BRIDGE_OR, CHAINS, FLAG_CAPTURE, FLAG_UNLOAD_ONLY, FUNCTIONAL, INWARD, LAG, OUTWARD, SAFE, STATUS,
+    BRIDGE_AND, BRIDGE_OR, CHAINS, CLEAR, FLAG_CAPTURE, FLAG_UNLOAD_ONLY, FUNCTIONAL, INWARD, LAG, OUTWARD, SAFE, STATUS,
     STUCK_0, STUCK_1, CrossWires, Encoder, NodeConfig, WireFault, WrappedCore, apply_fault, compare,
     config_reject_reason, disabled, normal, packet, payload_slot)
 
@@ -50,8 +50,11 @@ WRAPPED_SHIFTS = 18
 MODE_NAMES = {FUNCTIONAL: "FUNCTIONAL", INWARD: "INWARD", OUTWARD: "OUTWARD", SAFE: "SAFE"}
 
 # capture and host segments
+TIMEOUT = (16, 12)
+RELEASE = (28, 12)
 DOMAIN_EN = (40, 4)
 PULSES = (44, 8)
+DEAD = (56, 4)
 CAP_PENDING = 61
 HOST_FORCE_UNCONFIGURED = 1 << 1
 HOST_PENDING = 56
@@ -179,17 +182,20 @@ class WrapBench(ScanBench):
         offset = self.returned_at(index)
         return self.out[offset:offset + len(self.expected[index].words)]
 
-    async def set_domains(self, jtag, mask, pulses):
-        """DOMAIN_EN and the pulse count of each domain through the capture segment, applied while the scan
-        path is quiet."""
+    async def set_domains(self, jtag, mask, pulses, bounds=None):
+        """DOMAIN_EN and the pulse count of each domain through the capture segment, and (TIMEOUT, RELEASE)
+        when bounds gives them, applied while the scan path is quiet."""
         code = sum((count - 1) << (2 * d) for d, count in enumerate(pulses))
-        await jtag.write_fields(SEG_CAP, [(*DOMAIN_EN, mask), (*PULSES, code)], settle=16)
+        fields = [(*DOMAIN_EN, mask), (*PULSES, code)]
+        if bounds:
+            fields += [(*TIMEOUT, bounds[0]), (*RELEASE, bounds[1])]
+        await jtag.write_fields(SEG_CAP, fields, settle=16)
         for _ in range(20):
             seen = await jtag.read_seg(SEG_CAP)
             if not field(seen, CAP_PENDING, 1):
                 break
-        assert (field(seen, *DOMAIN_EN), field(seen, *PULSES), field(seen, CAP_PENDING, 1)) == (mask, code, 0), \
-            f"capture segment {seen:016x}"
+        assert [field(seen, lsb, width) for lsb, width, _ in fields] == [value for _, _, value in fields] \
+            and not field(seen, CAP_PENDING, 1), f"capture segment {seen:016x}"
         self.model.domain_captures = [bool(mask >> d & 1) for d in range(len(self.model.domain_captures))]
         self.model.domain_pulses = list(pulses)
 
@@ -360,21 +366,45 @@ def fault_list():
     return faults
 
 
-def activating_cubes(model, fault):
-    """Output cell values that make the fault change a wire: {core: cube}."""
+def far_bridges():
+    """Bridges between wires 45 apart, so that most of them join an A-to-B wire to a B-to-A wire."""
+    return [WireFault(BRIDGE_AND if wire % 2 == 0 else BRIDGE_OR, wire, (wire + 45) % WIRES)
+            for wire in range(0, WIRES, 7)]
+
+
+# two faults in one capture, on four different wires, the second acting on what the first leaves
+FAULT_PAIRS = [
+    (WireFault(STUCK_0, 3), WireFault(STUCK_1, 90)),
+    (WireFault(STUCK_1, 10), WireFault(STUCK_0, 11)),
+    (WireFault(STUCK_0, 20), WireFault(BRIDGE_AND, 50, 100)),
+    (WireFault(BRIDGE_OR, 30, 80), WireFault(STUCK_1, 60)),
+    (WireFault(BRIDGE_AND, 5, 70), WireFault(BRIDGE_OR, 40, 105)),
+    (WireFault(STUCK_1, 71), WireFault(STUCK_0, 72)),
+]
+
+
+def fault_wires(fault):
+    return {fault.wire} if fault.kind in (STUCK_0, STUCK_1) else {fault.wire, fault.other}
+
+
+def activating_cubes(model, entry):
+    """Output cell values that make every fault of an entry change a wire: {core: cube}."""
     cubes = {CORE_A: {}, CORE_B: {}}
-    if fault is None:
-        return cubes
-    if fault.kind in (STUCK_0, STUCK_1):
-        wanted = [(fault.wire, 1 if fault.kind == STUCK_0 else 0)]
-    elif fault.kind == BRIDGE_AND:
-        wanted = [(fault.wire, 1), (fault.other, 0)]
-    else:
-        wanted = [(fault.wire, 0), (fault.other, 1)]
-    for wire, value in wanted:
-        node, output = wire_source(wire)
-        core = model.cores[node]
-        cubes[node][core.wrapper_position(core.num_in + output)] = value
+    for fault in entry if isinstance(entry, tuple) else (entry,):
+        if fault is None:
+            continue
+        if fault.kind in (STUCK_0, STUCK_1):
+            wanted = [(fault.wire, 1 if fault.kind == STUCK_0 else 0)]
+        elif fault.kind == BRIDGE_AND:
+            wanted = [(fault.wire, 1), (fault.other, 0)]
+        else:
+            wanted = [(fault.wire, 0), (fault.other, 1)]
+        for wire, value in wanted:
+            node, output = wire_source(wire)
+            core = model.cores[node]
+            position = core.wrapper_position(core.num_in + output)
+            assert cubes[node].get(position, value) == value, f"faults of {entry} need both values on wire {wire}"
+            cubes[node][position] = value
     return cubes
 
 
@@ -383,11 +413,15 @@ def response_slots(words, geometry, node, slots):
 
 
 async def load_faults(bench, faults):
+    """One entry per capture sequence: None, a WireFault or a pair of them."""
     dut = bench.dut
-    for i, fault in enumerate(faults):
-        dut.fault_kind[i].value = fault.kind if fault else 0
-        dut.fault_wire[i].value = fault.wire if fault else 0
-        dut.fault_other[i].value = fault.other if fault else 0
+    for i, entry in enumerate(faults):
+        first, second = entry if isinstance(entry, tuple) else (entry, None)
+        for kind, wire, other, fault in ((dut.fault_kind, dut.fault_wire, dut.fault_other, first),
+                                         (dut.second_kind, dut.second_wire, dut.second_other, second)):
+            kind[i].value = fault.kind if fault else 0
+            wire[i].value = fault.wire if fault else 0
+            other[i].value = fault.other if fault else 0
     await FallingEdge(dut.clk)
     dut.fault_count.value = len(faults)
     dut.fault_restart.value = 1
@@ -396,11 +430,69 @@ async def load_faults(bench, faults):
     bench.model.fabric.sequence = 0
 
 
+def unload_differs(geometry, seen, expect, slots_of):
+    """Whether the response slots of A and B in seen differ from expect on any known bit; seen and expect are
+    the packets of the two patterns that unload one capture."""
+    for packet_words, returned, slots in zip(seen, expect, slots_of):
+        for node in (CORE_A, CORE_B):
+            seen_slots = response_slots(packet_words, geometry, node, slots)
+            expect_slots = response_slots(returned.words, geometry, node, slots)
+            unknown = response_slots(returned.unknown, geometry, node, slots)
+            if any((s ^ e) & ~x for s, e, x in zip(seen_slots, expect_slots, unknown)):
+                return True
+    return False
+
+
+async def outward_compare(bench, rng):
+    """The outward test in on-chip compare mode, expected values from the fault-free fabric: fault-free
+    captures pass, and a far bridge and a fault pair each fail with the pattern and shift the model gives."""
+    model = bench.model
+    configs = with_d([disabled(SAFE), compare(8, 1, WRAPPED_SHIFTS, warmup=4, mode=OUTWARD),
+                      compare(8, 1, WRAPPED_SHIFTS, warmup=4, mode=OUTWARD), normal(4, 16, warmup=1)],
+                     disabled(OUTWARD))
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    await bench.quiet()
+    bench.check_modes()
+
+    bridge = WireFault(BRIDGE_OR, 30, 80)
+    pair = (WireFault(STUCK_0, 3), WireFault(STUCK_1, 90))
+    sets = [([None, None], set()), ([bridge, None], {CORE_B}), ([pair, None], {CORE_A, CORE_B})]
+    await load_faults(bench, [entry for entries, _ in sets for entry in entries])
+    good = copy.deepcopy(model)
+    good.fabric.faults = []
+    encoder = wrapped_encoder(model, CORE_A)
+    statuses = []
+    for entries, failing in sets:
+        for entry in entries:
+            cubes = activating_cubes(model, entry)
+            slots = random_slots(model, rng, [3])
+            for node in (CORE_A, CORE_B):
+                slots[node] = solve(encoder, cubes[node], rng, model.geometry.frames)
+            words = with_expected(good, model.pattern_packet(slots, FLAG_CAPTURE))
+            good.feed(words)
+            bench.submit(words)
+        words = with_expected(good, good.flush_packet())
+        good.feed(words)
+        bench.submit(words)
+        status = bench.submit(status_packet())[0]
+        good.feed(status_packet())
+        bench.submit(packet(CLEAR))
+        good.feed(packet(CLEAR))
+        fails = {n for n in (CORE_A, CORE_B) if status.words[1 + n] >> 31}
+        assert fails == failing, f"model: cores {sorted(fails)} fail for {entries}, expected {sorted(failing)}"
+        statuses.append([f"{status.words[1 + n]:08x}" for n in (CORE_A, CORE_B)])
+    await bench.quiet(timeout=8000)
+    bench.check_cores()
+    bench.dut._log.info(f"compare mode, status words of A and B per set: {statuses}")
+
+
 @cocotb.test()
 async def test_outward_wires(dut):
     """Outward test of the 112 wires between A and B with a plain core in the same patterns: fault-free
-    patterns pass, and every stuck-at on every wire and a bridge on every neighbouring pair, one per capture,
-    changes what comes back exactly as the model of the faulty fabric says."""
+    patterns pass, and every stuck-at on every wire, a bridge on every neighbouring pair, bridges between
+    wires far apart and pairs of faults in one capture change what comes back exactly as the model of the
+    faulty fabric says, each fault of a pair visibly. Then the same wires in on-chip compare mode."""
     bench = WrapBench(dut, seed=2)
     await bench.start()
     rng = random.Random(2)
@@ -417,7 +509,7 @@ async def test_outward_wires(dut):
     bench.check_modes()
 
     clean = 3
-    faults = [None] * clean + fault_list()
+    faults = [None] * clean + fault_list() + far_bridges() + FAULT_PAIRS
     await load_faults(bench, faults)
     good = copy.deepcopy(model)
     good.fabric.faults = []
@@ -425,43 +517,60 @@ async def test_outward_wires(dut):
     frames = geometry.frames
     encoder = wrapped_encoder(model, CORE_A)
     first = len(bench.expected)
-    for fault in faults + [None]:
-        cubes = activating_cubes(model, fault)
+    stream = []
+    before_pair = {}
+    for i, entry in enumerate(faults + [None]):
+        cubes = activating_cubes(model, entry)
         slots = random_slots(model, rng, [3])
         for node in (CORE_A, CORE_B):
             slots[node] = solve(encoder, cubes[node], rng, frames)
         words = model.pattern_packet(slots, FLAG_CAPTURE)
+        if isinstance(entry, tuple):
+            before_pair[i] = copy.deepcopy(model)
+        stream.append(words)
         good.feed(words)
         bench.submit(words)
-    bench.submit(model.flush_packet())
-    good_returned = good.feed(model.flush_packet())
+    stream.append(model.flush_packet())
+    bench.submit(stream[-1])
+    good_returned = good.feed(stream[-1])
     good_packets = good.returned[-(len(faults) + 2):]
     assert good_returned and len(good_packets) == len(faults) + 2
     await bench.quiet(timeout=20000)
     bench.check_cores()
 
     # the capture of pattern i unloads in the shift slots of pattern i + 1 and the first LAG slots after it
+    slots_of = (range(LAG, frames), range(LAG))
     found = []
     missed = []
-    for i, fault in enumerate(faults):
-        differs = False
-        for packet_index, slots in ((i + 1, range(LAG, frames)), (i + 2, range(LAG))):
-            seen = bench.seen_packet(first + packet_index)
-            expect = good_packets[packet_index]
-            for node in (CORE_A, CORE_B):
-                seen_slots = response_slots(seen, geometry, node, slots)
-                good_slots = response_slots(expect.words, geometry, node, slots)
-                unknown = response_slots(expect.unknown, geometry, node, slots)
-                if any((s ^ g) & ~x for s, g, x in zip(seen_slots, good_slots, unknown)):
-                    differs = True
-        if fault is None:
+    for i, entry in enumerate(faults):
+        seen = [bench.seen_packet(first + i + 1), bench.seen_packet(first + i + 2)]
+        differs = unload_differs(geometry, seen, good_packets[i + 1:i + 3], slots_of)
+        if entry is None:
             assert not differs, f"fault-free pattern {i} differs from the good fabric"
         elif differs:
-            found.append(fault)
+            found.append(entry)
         else:
-            missed.append(fault)
-    dut._log.info(f"{len(found)} of {len(faults) - clean} wire faults found, {clean} fault-free patterns passed")
+            missed.append(entry)
+    dut._log.info(f"{len(found)} of {len(faults) - clean} wire faults and pairs found, {clean} fault-free "
+                  f"patterns passed")
     assert not missed, f"{len(missed)} wire faults not found, first {missed[:4]}"
+
+    # each fault of a pair shows: the unload differs from the model with the other fault alone
+    hidden = []
+    for i, snapshot in before_pair.items():
+        for alone in faults[i]:
+            other = copy.deepcopy(snapshot)
+            other.fabric.faults = list(faults)
+            other.fabric.faults[i] = alone
+            returned = []
+            for words in stream[i:i + 3]:
+                returned += other.feed(words)
+            seen = [bench.seen_packet(first + i + 1), bench.seen_packet(first + i + 2)]
+            if not unload_differs(geometry, seen, returned[1:3], slots_of):
+                hidden.append((faults[i], alone))
+    assert not hidden, f"a fault of a pair is hidden behind the other: {hidden}"
+
+    await outward_compare(bench, rng)
     bench.check_timing()
     bench.check_wrappers(for_wrapped({CORE_A: [OUTWARD], CORE_B: [OUTWARD], CORE_C: [SAFE], CORE_D: [OUTWARD]}))
 
@@ -484,6 +593,16 @@ MODE_PLAN = [
 # The clock controllers acknowledge this late in the mode-change test, so that a CONFIG right behind a capture
 # PATTERN is checked well before the release and has to wait for it.
 CAPTURE_DELAY = 24
+
+# Pulses per domain in the mode-change test, so that inward captures of A run four pulses and of B and C
+# three. The timed-out capture there waits TIMEOUT + RELEASE cycles, longer than a host-segment write.
+MODE_PULSES = [3, 4, 3, 2]
+MODE_BOUNDS = (1500, 1500)
+MODE_TIMEOUT_STEP = (OUTWARD, True, OUTWARD, True)
+
+# clock controller model modes
+CLKCTL_NORMAL = 0
+CLKCTL_NEVER = 1
 
 # the modes of cores C and D at each step
 C_MODES = [OUTWARD, SAFE, INWARD, FUNCTIONAL, OUTWARD, INWARD, SAFE, FUNCTIONAL]
@@ -517,13 +636,22 @@ def node_timelines(changes, node):
 @cocotb.test()
 async def test_mode_changes(dut):
     """A mode change at every CONFIG, each CONFIG right behind a capture PATTERN, through every mode of both
-    wrapped cores and with nodes switched on and off. Responses match the model, which captures under the old
-    mode; every mode and scan-enable change comes NUM_NODES - n cycles before the returned CONFIG trailer and
-    never inside a capture. A CONFIG with a bad CRC-16 and one with the reserved bit set change no mode."""
+    wrapped cores and with nodes switched on and off, with three and four capture pulses. Responses match the
+    model, which captures under the old mode; every mode and scan-enable change comes NUM_NODES - n cycles
+    before the returned CONFIG trailer and never inside a capture. A CONFIG with a bad CRC-16 and one with the
+    reserved bit set change no mode. Then A's domain never acknowledges during an inward capture: the domain
+    goes dead, the CONFIG behind the capture waits for the release and no longer, a FORCE_UNCONFIGURED write
+    made during that wait is applied after the CONFIG, and A in OUTWARD captures nothing while its domain
+    is dead."""
     bench = WrapBench(dut, seed=3)
     await bench.start()
+    jtag = FrJtag(dut)
+    await jtag.trst()
     rng = random.Random(3)
     model = bench.model
+    await bench.set_domains(jtag, 0xF, MODE_PULSES, MODE_BOUNDS)
+    # only the host segment in the chain, so that the scans during the timed-out capture are short
+    await jtag.open(1 << SEG_HOST)
     for domain in range(NUM_DOMAINS):
         bench.clkctl(domain).delay.value = CAPTURE_DELAY
     good_configs = []
@@ -542,10 +670,49 @@ async def test_mode_changes(dut):
         bench.submit(model.mask_packet(x_free_masks(model)))
         for _ in range(2):
             bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    await bench.quiet(timeout=8000)
+
+    # A's domain times out in an inward capture of A and B, and goes dead, which the next trailer reports
+    a_domain = CORE_A % NUM_DOMAINS
+    bench.clkctl(a_domain).mode.value = CLKCTL_NEVER
+    model.domain_captures[a_domain] = False
+    stuck_request = len(bench.requests())
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    model.note_cap_fault()
+    configs = plan_configs(MODE_TIMEOUT_STEP, SAFE, OUTWARD)
+    waiting = len(bench.expected)
+    good_configs.append((waiting, configs))
+    bench.submit(model.config_packet(configs))
+
+    # a host update while the CONFIG waits is applied once the CONFIG is on the ring and the ring is empty
+    await FallingEdge(dut.scan_en)
+    fall = bench.cycle
+    await jtag.write_seg(SEG_HOST, HOST_FORCE_UNCONFIGURED, settle=16)
+    written = bench.cycle
+    seen = await jtag.read_seg(SEG_HOST, settle=0)
+    assert int(dut.scan_en.value) == 0, \
+        f"stimulus: the capture ended before the host segment was read, {bench.cycle - fall} cycles after it began"
+    assert field(seen, HOST_PENDING, 1) and not field(seen, HOST_UNCONFIGURED, 1), \
+        f"host segment {seen:016x} while the CONFIG waits for the capture"
+    model.configured = False
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(status_packet())
+
+    # the same CONFIG again, then outward patterns that A's dead domain does not capture
+    good_configs.append((len(bench.expected), configs))
+    bench.submit(model.config_packet(configs))
+    bench.submit(model.mask_packet(x_free_masks(model)))
+    for _ in range(2):
+        bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
     bench.submit(model.flush_packet())
     await bench.quiet(timeout=8000)
+    # the controller's mode outlives a clk reset, and the next test in this simulation expects it normal
+    bench.clkctl(a_domain).mode.value = CLKCTL_NORMAL
     bench.check_modes()
     bench.check_cores()
+    seen = await jtag.read_seg(SEG_CAP)
+    assert field(seen, *DEAD) == 1 << a_domain, f"DEAD reads {field(seen, *DEAD):04b}"
 
     # every good CONFIG returned with COMMIT, and the dropped ones left the head unconfigured
     for index, configs in good_configs:
@@ -553,6 +720,8 @@ async def test_mode_changes(dut):
 
     # change timing from the returned trailers
     changes = bench.changes()
+    requests = bench.requests()
+    timed_out = requests[stuck_request]
     problems = []
     for node in range(NUM_NODES):
         expected = []
@@ -567,20 +736,22 @@ async def test_mode_changes(dut):
             problems.append(f"node {node}: changes (cycle, mode, se) {seen}, expected {expected}")
 
         # The CONFIG leaves the head after the release, which comes 2p + 6 cycles plus the acknowledge delay
-        # after the requests with SETTLE, WINDOW and p of 1, and its trailer is 2 x NUM_NODES + 2 ring words
-        # behind its header.
-        requests = bench.requests()
+        # after the requests with SETTLE and WINDOW of 1 and p the largest pulse count, and its trailer is
+        # 2 x NUM_NODES + 2 ring words behind its header. Behind the timed-out capture it waits for the
+        # dead domain, TIMEOUT + RELEASE cycles after the requests.
         for cycle, _, _ in seen:
             before = [r for r in requests if r < cycle]
-            if before and cycle < before[-1] + 8 + CAPTURE_DELAY + 2 * NUM_NODES + 4:
+            if before and cycle < before[-1] + 2 * max(MODE_PULSES) + 6 + CAPTURE_DELAY + 2 * NUM_NODES + 4:
                 problems.append(f"node {node}: change in cycle {cycle}, request of the capture before it in "
                                 f"cycle {before[-1]}")
+            if before and before[-1] == timed_out and cycle < timed_out + sum(MODE_BOUNDS):
+                problems.append(f"node {node}: change in cycle {cycle}, before the timed-out domain is dead")
     assert not problems, "mode and scan-enable changes:\n  " + "\n  ".join(problems)
-    requests = bench.requests()
     gaps = [cycle - max(r for r in requests if r < cycle)
             for cycle, _, _ in node_timelines(changes, CORE_A) if any(r < cycle for r in requests)]
     dut._log.info(f"core A's mode changes come {gaps} cycles after the capture request before them")
-    dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers")
+    dut._log.info(f"{len(changes)} logged changes over {len(good_configs)} CONFIGs match the returned trailers; "
+                  f"host update {written - fall} cycles after scan_en fell for the timed-out capture")
     bench.check_timing()
     every = [FUNCTIONAL, INWARD, OUTWARD, SAFE]
     bench.check_wrappers({n: every for n in WRAPPED})
@@ -705,6 +876,11 @@ def test_wrapper_model_config_and_faults():
     # an unknown wire bridged to a known 1 is unknown under AND and known under OR
     assert apply_fault(WireFault(BRIDGE_AND, 0, 1), 0b10, 0b01) == (0b00, 0b11)
     assert apply_fault(WireFault(BRIDGE_OR, 0, 1), 0b10, 0b01) == (0b11, 0b00)
+    # a pair in one capture: the bridge acts on the stuck wire as the stuck-at leaves it
+    fabric = CrossWires(0, 1, 2, 2)
+    fabric.faults = [(WireFault(STUCK_1, 0), WireFault(BRIDGE_AND, 0, 3))]
+    assert fabric.inputs({0: (0b00, 0), 1: (0b00, 0)}) == {1: (0b00, 0), 0: (0b00, 0)}
+    assert fabric.inputs({0: (0b00, 0), 1: (0b10, 0)}) == {1: (0b01, 0), 0: (0b10, 0)}
 
 
 def wrap_parameters():
