@@ -231,7 +231,10 @@ def run_one(row, slot=0):
     tests, cocotb_names = split_test(row["test"])
     if cocotb_names and len(tests) != 1:
         return row, "error", "a cocotb test name needs exactly one pytest test"
-    env = dict(os.environ, FR_BUILD_DIR=str(copy / "build"), FR_COVERAGE="0")
+    # The copy builds like the test stage, with coverage and from the tree's paths but for its mutated file,
+    # so that every object its mutation leaves unchanged is a compiler cache hit from the test stage.
+    env = dict(os.environ, FR_BUILD_DIR=str(copy / "build" / "sim"), FR_COVERAGE="1", FR_SOURCE_ROOT=str(ROOT),
+               FR_MUTATED_FILE=row["file"])
     env.pop("COCOTB_TEST_FILTER", None)
     if cocotb_names:
         # the runner lets the environment override its own filter, so only the named cocotb tests run

@@ -12,6 +12,11 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("FR_BUILD_DIR", ROOT / "build" / "sim"))
 
+# A mutant's copy builds from the tree's own source paths, all but its mutated file, because Verilator
+# writes source paths into the C++. Its unchanged modules then compile to the test stage's cached objects.
+SOURCE_ROOT = Path(os.environ.get("FR_SOURCE_ROOT", ROOT))
+MUTATED_FILE = os.environ.get("FR_MUTATED_FILE", "")
+
 # FR_COVERAGE=1 builds with line, branch and user coverage and has every run write its own data file
 COVERAGE = os.environ.get("FR_COVERAGE", "") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -46,6 +51,11 @@ TB_MODELS = [
 ]
 
 
+def source(path):
+    """Absolute path of a source file named relative to the tree."""
+    return (ROOT if path == MUTATED_FILE else SOURCE_ROOT) / path
+
+
 def read_filelist(path):
     """Return (sources, includes, defines) of a .f file, following nested -f."""
     sources, includes, defines = [], [], {}
@@ -59,12 +69,12 @@ def read_filelist(path):
             includes += sub[1]
             defines.update(sub[2])
         elif line.startswith("+incdir+"):
-            includes.append(ROOT / line[len("+incdir+"):])
+            includes.append(source(line[len("+incdir+"):]))
         elif line.startswith("+define+"):
             name, _, value = line[len("+define+"):].partition("=")
             defines[name] = value or 1
         else:
-            sources.append(ROOT / line)
+            sources.append(source(line))
     return sources, includes, defines
 
 
@@ -90,10 +100,10 @@ def build(name, toplevel, build="default", extra_sources=(), parameters=None, tb
     sources, includes, defines = read_filelist(BUILDS[build])
     if tb_models:
         sources = [s for s in sources if s.name != "fr_ram_array.v"]
-        sources += [ROOT / m for m in TB_MODELS]
+        sources += [source(m) for m in TB_MODELS]
     if bind_checkers and (ROOT / "rtl/fr_chk.f").exists():
         sources += read_filelist("rtl/fr_chk.f")[0]
-    sources += [ROOT / s for s in extra_sources]
+    sources += [source(s) for s in extra_sources]
     build_dir = BUILD / name
     build_dir.mkdir(parents=True, exist_ok=True)
     args = verilator_args()
