@@ -54,7 +54,6 @@ TIMEOUT = (16, 12)
 RELEASE = (28, 12)
 DOMAIN_EN = (40, 4)
 PULSES = (44, 8)
-DEAD = (56, 4)
 CAP_PENDING = 61
 HOST_FORCE_UNCONFIGURED = 1 << 1
 HOST_PENDING = 56
@@ -677,6 +676,7 @@ async def test_mode_changes(dut):
     bench.clkctl(a_domain).mode.value = CLKCTL_NEVER
     model.domain_captures[a_domain] = False
     stuck_request = len(bench.requests())
+    a_requests = bench.counter(f"d{a_domain}", "requests")
     bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
     model.note_cap_fault()
     configs = plan_configs(MODE_TIMEOUT_STEP, SAFE, OUTWARD)
@@ -711,8 +711,8 @@ async def test_mode_changes(dut):
     bench.clkctl(a_domain).mode.value = CLKCTL_NORMAL
     bench.check_modes()
     bench.check_cores()
-    seen = await jtag.read_seg(SEG_CAP)
-    assert field(seen, *DEAD) == 1 << a_domain, f"DEAD reads {field(seen, *DEAD):04b}"
+    a_requests = bench.counter(f"d{a_domain}", "requests") - a_requests
+    assert a_requests == 1, f"A's domain requested {a_requests} times from the timed-out capture on, dead after it"
 
     # every good CONFIG returned with COMMIT, and the dropped ones left the head unconfigured
     for index, configs in good_configs:
