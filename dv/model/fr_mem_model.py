@@ -794,6 +794,7 @@ class System:
         self.array = 0
         self.full = False
         self.fuse_refused = 0
+        self.mbist_refused = 0
         self.faults = [dict() for _ in range(count)]
 
     def run(self, elements, background, fast=True):
@@ -832,6 +833,25 @@ class System:
             return False
         self.fuse_refused = int(busy)
         return not busy
+
+    def mbist_update(self, action, changes, refused):
+        """An MBIST segment update as it reaches clk, with the same rules as fuse_update. refused is True while
+        MBIST runs, or for a START before REPAIR_DONE."""
+        if not action and not changes:
+            return False
+        self.mbist_refused = int(refused)
+        return not refused
+
+    @property
+    def top_refused(self):
+        """The top segment's REFUSED: MBIST or fuse REFUSED."""
+        return self.mbist_refused | self.fuse_refused
+
+    def clk_reset(self):
+        """rst_n clears both REFUSED bits and FULL."""
+        self.full = False
+        self.fuse_refused = 0
+        self.mbist_refused = 0
 
     def reload(self, array=None):
         result = reload(self.array if array is None else array, len(self.mems))

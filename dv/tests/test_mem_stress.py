@@ -22,9 +22,15 @@ from test_mem_top import check_steps, popcount  # noqa: E402
 SEED = int(os.environ.get("FR_MEM_SEED", "1"))
 
 # top segment bits
+TOP_CLK_RESET_SEEN = 8
 TOP_REPAIR_DONE, TOP_BUSY, TOP_DONE, TOP_FAIL, TOP_UNREPAIRABLE = 9, 10, 11, 12, 13
 TOP_FULL, TOP_PROG_ERR, TOP_FLAG = 14, 15, 16
 TOP_REFUSED = 21
+
+# The scan side stays idle here: no CLEAR is ever written, the head is never configured and no capture
+# runs, so these top bits keep their values from reset.
+TOP_SCAN_IDLE = {"CLK_RESET_SEEN": (TOP_CLK_RESET_SEEN, 1), "SCAN_FAIL": (17, 0), "CAP_FAULT": (18, 0),
+                 "HOST_UNCONFIGURED": (19, 1), "HOST_RESYNC": (20, 0), "PENDING": (22, 0)}
 
 # fuse segment bits
 FUSE_BUSY, FUSE_REFUSED, FUSE_REPAIR_DONE = 14, 17, 18
@@ -52,12 +58,37 @@ class StressBench(MemBench):
         self.inside = {"refused": 0, "reads": 0}
         self.refused_reads = [0, 0]
 
+        # top REFUSED reads by the side that sets it, and refused RELOADs read back and then cut by rst_n
+        self.top_refused_reads = {"neither": 0, "MBIST": 0, "fuse": 0, "both": 0}
+        self.cut_refused = 0
+
     def after_clk_reset(self):
         """Status that rst_n returns to its reset value."""
-        self.model.full = False
-        self.model.fuse_refused = 0
+        self.model.clk_reset()
         self.prog_err = 0
         self.mbist_done = 0
+
+    async def mbist_write(self, fields):
+        """Every MBIST write of the bench carries an action bit and is made while MBIST is idle after
+        repair-done, so it is accepted."""
+        await super().mbist_write(fields)
+        self.model.mbist_update(True, False, refused=False)
+
+    def top_refused_check(self, problems, label, seen, expected=None):
+        """Top REFUSED against the model, which keeps the MBIST and fuse REFUSED bits apart."""
+        model = self.model
+        if expected is None:
+            expected = (model.mbist_refused, model.fuse_refused)
+        side = {(0, 0): "neither", (1, 0): "MBIST", (0, 1): "fuse", (1, 1): "both"}[expected]
+        self.top_refused_reads[side] += 1
+        if seen != int(any(expected)):
+            problems.append(f"{label}top REFUSED {seen}, expected {int(any(expected))} (MBIST REFUSED "
+                            f"{expected[0]}, fuse REFUSED {expected[1]})")
+
+    def scan_idle_check(self, problems, label, top):
+        for name, (bit, expected) in TOP_SCAN_IDLE.items():
+            if field(top, bit, 1) != expected:
+                problems.append(f"{label}top {name} {field(top, bit, 1)}, expected {expected}")
 
     def watch_steps(self):
         """The step monitor of the memory bench, restartable after rst_n cuts a step."""
@@ -95,10 +126,8 @@ class StressBench(MemBench):
         for name, (bit, expected) in want.items():
             if field(top, bit, 1) != expected:
                 problems.append(f"{label}top {name} {field(top, bit, 1)}, expected {expected}")
-
-        # top REFUSED is MBIST or fuse REFUSED, and the MBIST side is not tracked here
-        if self.model.fuse_refused and not field(top, TOP_REFUSED, 1):
-            problems.append(f"{label}top REFUSED 0 while the fuse segment's REFUSED is set")
+        self.top_refused_check(problems, label, field(top, TOP_REFUSED, 1))
+        self.scan_idle_check(problems, label, top)
         return top
 
     async def fuse_checks(self, problems, label):
@@ -157,7 +186,8 @@ async def run_probed(bench, problems, label, intrusion=None):
     dut = bench.dut
     jtag = bench.jtag
     cycles = mm.run_cycles(bench.mems, bench.elements)
-    before = {"status": list(bench.model.status), "repairs": list(bench.model.repairs)}
+    before = {"status": list(bench.model.status), "repairs": list(bench.model.repairs),
+              "changed": list(bench.model.changed)}
     bench.run_repairs = list(bench.model.repairs)
     busy_mark = len(bench.busy_rises)
     sense_mark = len(bench.senses)
@@ -175,6 +205,8 @@ async def run_probed(bench, problems, label, intrusion=None):
     else:
         await bench.mbist_write([(0, 1, 1)])
     await wait_level(dut.sts_mbist_busy, 1, 2000, f"{label}MBIST did not start")
+    if with_start:
+        bench.model.mbist_update(True, False, refused=False)
     started = bench.cycle()
 
     def left():
@@ -210,6 +242,8 @@ async def run_probed(bench, problems, label, intrusion=None):
             problems.append(f"{label}the run ended before the {intrusion} request crossed")
     if sent in ("program", "reload"):
         bench.model.fuse_update(True, False, busy=True)
+    elif sent is not None:
+        bench.model.mbist_update(True, False, refused=True)
 
     # status reads during the run, about 1,500 cycles each; a read counts when the run outlasts it
     probes = []
@@ -231,6 +265,7 @@ async def run_probed(bench, problems, label, intrusion=None):
             value = (await jtag.segnet())[SEG_BIRA]
         if dut.sts_mbist_busy.value == 1:
             probes.append((kind, value))
+    refused = (bench.model.mbist_refused, bench.model.fuse_refused)
 
     # a run too short for those reads still gets a SNAPSHOT, the shortest access
     if sent is None and not probes:
@@ -261,9 +296,11 @@ async def run_probed(bench, problems, label, intrusion=None):
     value = await jtag.read_seg(SEG_MBIST)
     problems += bench.check_mbist(value, label)
     final_fail = field(value, 70, 16)
-    expected_refused = int(sent in ("start", "ins_write"))
-    if field(value, 65, 1) != expected_refused:
+    if field(value, 65, 1) != bench.model.mbist_refused:
         problems.append(f"{label}MBIST REFUSED {field(value, 65, 1)} after a run met by {sent}")
+    if field(value, 66, 4) != mm.num_steps(bench.mems) - 1:
+        problems.append(f"{label}MBIST STEP {field(value, 66, 4)} after the run, expected the last step "
+                        f"{mm.num_steps(bench.mems) - 1}")
     if sent == "ins_write" and field(value, 10, 16) != stored:
         problems.append(f"{label}a refused INS_WRITE changed instruction {field(value, 6, 4)} to "
                         f"{field(value, 10, 16):#06x}, stored {stored:#06x}")
@@ -273,19 +310,31 @@ async def run_probed(bench, problems, label, intrusion=None):
                             f"and dropped repair-done {len(bench.done_falls) - falls_mark} times")
         await bench.fuse_checks(problems, f"{label}after the refused {sent}: ")
 
+    # During the run FAIL may already show a fail, and UNREPAIRABLE lies between what the statuses before
+    # and after the run give, because each memory's status changes at its step end. A refused request
+    # changes no other fuse status.
+    model = bench.model
+    final_any = int(any(model.mem_fail))
+    unrepairable_low = int(any(old == new == mm.UNREPAIRABLE for old, new in zip(before["status"], model.status)))
+    unrepairable_high = int(mm.UNREPAIRABLE in before["status"] + model.status)
+    expected_flags = sum(flag << m for m, flag in enumerate(model.flags))
     for kind, seen in probes:
         if kind == "fuse":
-            expected = (0, bench.model.fuse_refused, 1)
-            seen_bits = (field(seen, FUSE_BUSY, 1), field(seen, FUSE_REFUSED, 1), field(seen, FUSE_REPAIR_DONE, 1))
-            bench.refused_reads[bench.model.fuse_refused] += 1
+            expected = (0, int(model.full), bench.prog_err, refused[1], 1, mm.used_slots(model.array), expected_flags)
+            seen_bits = (field(seen, FUSE_BUSY, 1), field(seen, 15, 1), field(seen, 16, 1),
+                         field(seen, FUSE_REFUSED, 1), field(seen, FUSE_REPAIR_DONE, 1), field(seen, 19, 6),
+                         field(seen, 25, 16))
+            bench.refused_reads[refused[1]] += 1
             if seen_bits != expected:
-                problems.append(f"{label}fuse segment during the run: BUSY, REFUSED, REPAIR_DONE {seen_bits}, "
-                                f"expected {expected}")
+                problems.append(f"{label}fuse segment during the run: BUSY, FULL, PROG_ERR, REFUSED, REPAIR_DONE, "
+                                f"RECORDS, FLAGS {seen_bits}, expected {expected}")
         elif kind == "mbist":
             wrong = []
             if field(seen, 62, 1) != 1 or field(seen, 63, 1) != 0:
                 wrong.append(f"BUSY {field(seen, 62, 1)} DONE {field(seen, 63, 1)}")
-            if field(seen, 65, 1) != int(sent in ("start", "ins_write")):
+            if field(seen, 64, 1) > final_any:
+                wrong.append(f"FAIL {field(seen, 64, 1)} in a run that fails no memory")
+            if field(seen, 65, 1) != refused[0]:
                 wrong.append(f"REFUSED {field(seen, 65, 1)} after a START met by {sent}")
             if field(seen, 66, 4) >= mm.num_steps(bench.mems):
                 wrong.append(f"STEP {field(seen, 66, 4)}")
@@ -298,6 +347,20 @@ async def run_probed(bench, problems, label, intrusion=None):
                 problems.append(f"{label}top snapshot during the run: REPAIR_DONE, MBIST_BUSY, MBIST_DONE "
                                 f"{field(seen, TOP_REPAIR_DONE, 1)}{field(seen, TOP_BUSY, 1)}"
                                 f"{field(seen, TOP_DONE, 1)}, expected 110")
+            wrong = []
+            if field(seen, TOP_FAIL, 1) > final_any:
+                wrong.append(f"MBIST_FAIL {field(seen, TOP_FAIL, 1)} in a run that fails no memory")
+            if not unrepairable_low <= field(seen, TOP_UNREPAIRABLE, 1) <= unrepairable_high:
+                wrong.append(f"UNREPAIRABLE {field(seen, TOP_UNREPAIRABLE, 1)}, outside {unrepairable_low} to "
+                             f"{unrepairable_high}")
+            fuse_bits = (field(seen, TOP_FULL, 1), field(seen, TOP_PROG_ERR, 1), field(seen, TOP_FLAG, 1))
+            if fuse_bits != (int(model.full), bench.prog_err, int(any(model.flags))):
+                wrong.append(f"FUSE_FULL, FUSE_PROG_ERR, FUSE_FLAG {fuse_bits}")
+            if wrong:
+                problems.append(f"{label}top snapshot during the run: {', '.join(wrong)}")
+            bench.top_refused_check(problems, f"{label}top snapshot during the run: ", field(seen, TOP_REFUSED, 1),
+                                    refused)
+            bench.scan_idle_check(problems, f"{label}top snapshot during the run: ", seen)
         else:
             selected = field(seen, 0, 4)
             for m in range(len(bench.mems)):
@@ -309,6 +372,11 @@ async def run_probed(bench, problems, label, intrusion=None):
             if repair not in (before["repairs"][selected], bench.model.repairs[selected]):
                 problems.append(f"{label}BIRA segment during the run: memory {selected} repair "
                                 f"{mm.Repair.decode(repair)} is neither the old nor the new one")
+            changed, flag = field(seen, 80, 1), field(seen, 81, 1)
+            if changed not in (before["changed"][selected], model.changed[selected]) or flag != model.flags[selected]:
+                problems.append(f"{label}BIRA segment during the run: memory {selected} CHANGED {changed} FLAG {flag}, "
+                                f"expected CHANGED {before['changed'][selected]} or {model.changed[selected]} and "
+                                f"FLAG {model.flags[selected]}")
     problems += await bench.check_image(label)
     problems += bench.check_chain(label)
     return value, [kind for kind, _ in probes], sent
@@ -490,6 +558,7 @@ async def test_program_meets_requests(dut):
     bench.model.fuse_update(True, False, busy=True)
     await jtag.idle(24)
     await wait_level(bench.dut.sts_mbist_busy, 1, 4000, f"{label}START during a PROGRAM alone was not taken")
+    bench.model.mbist_update(True, False, refused=False)
     bench.runs += 1
     bench.inside["refused"] += 1
     run_start = bench.cycle()
@@ -747,19 +816,32 @@ async def test_clk_reset_mid_run(dut):
                        SEG_FUSE: set_field(jtag.shadow[SEG_FUSE], 1, 1, 1)})
     await jtag.idle(24)
     await wait_level(dut.sts_mbist_busy, 1, 2000, "MBIST did not start")
+    bench.model.mbist_update(True, False, refused=False)
     bench.model.fuse_update(True, False, busy=True)
     bench.runs += 1
     bench.inside["refused"] += 1
     started = bench.cycle()
     into = rng.randint(cycles // 10, cycles * 9 // 10)
+
+    # The refused RELOAD is read back before the cut: in the fuse segment when the cut leaves room for its
+    # scans, otherwise in SNAPSHOT, whose REFUSED is the fuse one's alone because START was accepted. A cut
+    # that falls inside the read comes right after it.
     if into > 2500:
         value = await jtag.read_seg(SEG_FUSE)
         bench.refused_reads[bench.model.fuse_refused] += 1
-        if field(value, FUSE_REFUSED, 1) != bench.model.fuse_refused:
-            problems.append(f"{label}fuse REFUSED {field(value, FUSE_REFUSED, 1)} after a RELOAD sent with START")
+        seen = field(value, FUSE_REFUSED, 1)
+        if seen != bench.model.fuse_refused:
+            problems.append(f"{label}fuse REFUSED {seen} after a RELOAD sent with START")
+    else:
+        value = await jtag.snapshot()
+        seen = field(value, TOP_REFUSED, 1)
+        bench.top_refused_check(problems, f"{label}SNAPSHOT after a RELOAD sent with START: ", seen)
+    read_inside = dut.sts_mbist_busy.value == 1
     await clk_time(max(1, into - (bench.cycle() - started)))
     if dut.sts_mbist_busy.value != 1:
         problems.append(f"{label}MBIST not busy {into} cycles into a run of {cycles}")
+    elif read_inside and seen == 1:
+        bench.cut_refused += 1
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     bench.restart_step_monitor(bench.cycle())
@@ -781,6 +863,7 @@ async def test_clk_reset_mid_run(dut):
     dut.rst_n.value = 1
     released = bench.cycle()
     bench.after_clk_reset()
+    bench.model.mbist_update(True, False, refused=True)
     await jtag.idle(24)
     await bench.wait_repair_done()
     repair_done = bench.cycle()
@@ -805,12 +888,18 @@ async def test_clk_reset_mid_run(dut):
     value = await jtag.read_seg(SEG_MBIST)
     if not field(value, 65, 1):
         problems.append(f"{label}START that crossed {repair_done - released} cycles before repair-done not refused")
-    # INS_DATA has no register; the shadow takes the reset store's word, so only INS_ADDR changes
+    # The read's own update sends the refused scan's INS_ADDR and INS_DATA again. INS_DATA reads the addressed
+    # word, which the reset store holds at 0, so the update changes a field and is accepted unless both are 0.
+    bench.model.mbist_update(False, address != 0 or word != 0, refused=False)
+    # the shadow takes the reset store's word, and INS_ADDR already holds address, so this write is ignored
     jtag.shadow[SEG_MBIST] = set_field(jtag.shadow[SEG_MBIST], 10, 16, 0)
     await jtag.write_fields(SEG_MBIST, [(6, 4, address)], settle=24)
     value = await jtag.read_seg(SEG_MBIST)
     if field(value, 10, 16) != 0:
         problems.append(f"{label}the refused update wrote instruction {address}: {field(value, 10, 16):#06x}")
+    if field(value, 65, 1) != bench.model.mbist_refused:
+        problems.append(f"{label}MBIST REFUSED {field(value, 65, 1)} after INS_ADDR {address} was written, "
+                        f"expected {bench.model.mbist_refused}")
     if field(value, 62, 2) != 0:
         problems.append(f"{label}MBIST BUSY, DONE {field(value, 62, 1)}{field(value, 63, 1)} after rst_n")
     problems += await bench.check_image(label)
@@ -831,6 +920,9 @@ async def test_clk_reset_mid_run(dut):
     label = f"seed {SEED} PULSE after the run: "
     await bench.fuse_fields([(2, 8, 24)])
     await bench.fuse_checks(problems, label)
+    await bench.snapshot_checks(problems, label)
+    if bench.cut_refused < 1:
+        problems.append(f"seed {SEED}: scenario: no refused RELOAD was read back before rst_n cut its run")
     report(bench, "test_clk_reset_mid_run")
     finish(problems)
 
@@ -838,7 +930,8 @@ async def test_clk_reset_mid_run(dut):
 def report(bench, test):
     print(f"seed {SEED} {test}: {bench.runs} runs, inside them {bench.inside['refused']} refused requests and "
           f"{bench.inside['reads']} status reads; fuse REFUSED compared {bench.refused_reads[0]} times at 0 and "
-          f"{bench.refused_reads[1]} times at 1")
+          f"{bench.refused_reads[1]} times at 1; top REFUSED compared with REFUSED set on "
+          f"{bench.top_refused_reads}; refused RELOADs read back and cut by rst_n {bench.cut_refused}")
 
 
 TESTS = ["test_random_passes", "test_damaged_images", "test_program_meets_requests", "test_program_errors",
