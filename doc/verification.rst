@@ -352,6 +352,15 @@ list, what the directed tests take one at a time. CI runs seed 1 and ``make
 regression`` seeds 2 to 4, where the seed sets both the stimulus and the
 simulator's initial state.
 
+Every status bit that these tests read is compared with the model, also
+during a run, except UPD_COUNT. The model keeps the MBIST and fuse REFUSED
+bits apart. Each is set by a refused update of its own segment, cleared by an
+accepted one and by ``rst_n``, and kept by an ignored one, and the top
+segment's REFUSED is checked as their OR on every read of it. The scan side
+stays idle, so the top bits that it drives must keep their reset values.
+During a run, a bit that the run changes at a step end may show its value
+from before the run or after it.
+
 .. list-table::
    :header-rows: 1
 
@@ -381,9 +390,12 @@ simulator's initial state.
      - a weak bit inside a new record, SENSE of 0 and 1, and a PROGRAM with
        PULSE 0 followed by a real pass, which must start at the same slot
    * - ``test_clk_reset_mid_run``
-     - ``rst_n`` at a random point of a run, a START with its instruction
-       write, functional accesses from the first repair-done cycle, then the
-       next run
+     - ``rst_n`` at a random point of a run whose START scan also carried a
+       RELOAD. The refused RELOAD is read back before the cut, in the fuse
+       segment or, when the cut comes early, in SNAPSHOT, and the test fails
+       on a seed that does not read it. Then a START with its instruction
+       write that crosses before repair-done, functional accesses from the
+       first repair-done cycle, and the next run
 
 The BIRA engine also has a bench of its own (``test_bira_unit.py``), which
 plays random repair maps and directed cases on all four engines at once. The
