@@ -5,10 +5,26 @@ from collections import deque
 from dataclasses import dataclass
 from pathlib import Path
 
-import galois
 import numpy as np
 
-GF2 = galois.GF(2)
+_gf2 = None
+
+
+def gf2():
+    """GF(2) from galois, built on first use: the import and the field take about 3 s, which every
+    simulator process that never solves a seed would pay."""
+    global _gf2
+    if _gf2 is None:
+        import galois
+
+        _gf2 = galois.GF(2)
+    return _gf2
+
+
+def __getattr__(name):
+    if name == "GF2":
+        return gf2()
+    raise AttributeError(f"module {__name__!r} has no attribute {name!r}")
 ROOT = Path(__file__).resolve().parents[2]
 
 WORD_BITS = 32
@@ -469,7 +485,7 @@ def compactor_matrix(mask, outputs):
     for c in range(CHAINS):
         if (mask >> c) & 1:
             rows[(c % 8) % outputs, c] = 1
-    return GF2(rows)
+    return gf2()(rows)
 
 
 # cores
@@ -1198,7 +1214,7 @@ class Encoder:
         if not rows:
             solution = [0] * self.variables
         else:
-            reduced = np.array(GF2(np.array(rows, dtype=np.uint8)).row_reduce())
+            reduced = np.array(gf2()(np.array(rows, dtype=np.uint8)).row_reduce())
             solution = [rng.getrandbits(1) if rng else 0 for _ in range(self.variables)]
             pivots = []
             for row in reduced:
