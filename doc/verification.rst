@@ -573,15 +573,30 @@ updates. A reload must end within the bound given for the fuse segment. One
 operation breaks the pacing on purpose: an Update-DR with no shift follows
 four cycles after a write and replaces the updates still queued, which must
 then cross lowest segment first. Test-Logic-Reset through TMS keeps queued
-updates, and the fuse BUSY bit must stay low through the repair-chain shifts
-of an MBIST run, and some reads are aimed into that shift at a step end.
-While a packet burst runs, every read of the drop counters, UNCONFIGURED and
-RESYNC must match one of the head states that the packets seen so far pass
-through, in order. Capture PATTERNs run with one domain whose controller never
-acknowledges, so BUSY, TIMEOUT, DEAD and the fault bits each read 0 and 1, and
-the domain is brought back by a late acknowledge and a CLEAR. The memories
-carry injected faults, some of them unrepairable, and after each PROGRAM the
-OTP array is compared with the model's image.
+updates. The fuse BUSY bit must stay low through the repair-chain shifts of an
+MBIST run, and some reads are aimed into that shift at a step end. The
+testbench watches the chain's shift enable inside ``fr_top`` for this, because
+the specification bounds neither the BIRA analysis nor the image write between
+the step end and the shift. The image fields that a step end changes may show
+old or new values until the shift can start. While a packet burst runs, every
+read of the drop counters, UNCONFIGURED and RESYNC must match one of the head
+states that the packets pass through, in order, and up to six reads are aimed
+into the burst while the pads still hold words. Each read is also held to the
+cycles in which the pad model took the words. A head state can show from the
+cycle the pads took the first word of the packet that moves the head into it,
+and must show once they have taken that packet's last word, plus one TCK cycle
+and the 9-cycle status lag, because the specification fixes neither the cycle
+within a packet in which a drop is counted nor the head's pipeline. Capture
+PATTERNs run with one domain whose controller never acknowledges, so BUSY,
+TIMEOUT, DEAD and the fault bits each read 0 and 1, and the domain is brought
+back by a late acknowledge and a CLEAR. In the first sequence of such a run,
+BUSY, TIMEOUT, DEAD and the release must show at the cycles of the
+specification's capture table, counted from the requests that the pad model
+logs, within 3 cycles and the status lag. The memories carry injected faults,
+some of them unrepairable, and after each PROGRAM the OTP array is compared
+with the model's image. Every seed must burn fuses in at least one PROGRAM:
+while none has, the March run ahead of a PROGRAM draws new faults (up to eight
+sets) until the model gives a new repair.
 
 ``test_review_corners.py`` and ``test_design_review.py`` hold one top test per
 case of the design review (status reads during a ``clk`` reset, updates

@@ -77,6 +77,29 @@ TCK_PER_UPDATE = 6
 TCK_UPDATE_BASE = -3
 STATUS_LAG = 9
 
+# A clk side change shows in a Capture-DR at most STATUS_LAG TCK cycles later, which is STATUS_LAG_CYCLES
+# clk cycles. The Capture-DR edge comes up to CAPTURE_SKEW clk cycles after the cycle count sampled in its
+# TCK cycle.
+STATUS_LAG_CYCLES = math.ceil(STATUS_LAG * TCK_NS / CLK_NS)
+CAPTURE_SKEW = math.ceil(TCK_NS / 2 / CLK_NS) + 1
+
+# The head decides a word at most three pad words after taking it, and the specification fixes neither the
+# cycle within a packet in which a drop is counted nor the head pipeline. So a head state may show from
+# the pads taking the first word of the packet that causes it, and must show once the pads have taken that
+# packet's last word, plus one TCK cycle for the head, plus the status lag.
+HEAD_LATE_CYCLES = math.ceil(TCK_NS / CLK_NS) + STATUS_LAG_CYCLES
+
+# The capture table gives every event in exact cycles from the request rising. The pads log the request one
+# cycle late, and the TIMEOUT edge is not in the table, so each event gets CAPTURE_SLACK cycles either way.
+CAPTURE_SLACK = 3
+
+# status reads aimed into a burst while the pads still hold words
+BURST_READS = 6
+
+# fault sets drawn for a run that must leave a new repair, and the PROGRAMs that must burn fuses per seed
+FAULT_DRAWS = 8
+BURN_FLOOR = 1
+
 # reload length: 127 sensed words, E at most 58 x (NUM_MEMS + 2), and at most 42 repair register bits
 # a memory
 FUSE_WORDS = 127
@@ -210,16 +233,19 @@ def image_view(s, seg):
     record and a programming pass clears changed bits one memory at a time, so those bits are open then."""
     value = unknown = 0
     busy = s["image_busy"]
+    # the fuse controller writes a step's results into the image in an order and at a pace that the
+    # specification leaves open, so they stay open until the chain shift can start
+    writing = busy or s["stage"] == 1
     programming = s["prog_next"] is not None
     if seg == BIRA:
         for m in range(NUM_MEMS):
             value |= s["status"][m] << (4 + 2 * m)
-        if busy:
+        if writing:
             unknown |= ((1 << (2 * NUM_MEMS)) - 1) << 4
         m = s["mem_sel"]
         if m < NUM_MEMS:
             value |= s["repairs"][m] << 36 | s["changed"][m] << 80 | s["flags"][m] << 81
-            if busy:
+            if writing:
                 unknown |= ((1 << 44) - 1) << 36 | 3 << 80
             elif programming and m in s["prog_next"][2]:
                 unknown |= 1 << 80
@@ -236,8 +262,10 @@ def image_view(s, seg):
     elif seg == TOP:
         value |= int(any(status == memory.mm.UNREPAIRABLE for status in s["status"])) << 13
         value |= int(any(s["flags"])) << 16
+        if writing:
+            unknown |= 1 << 13
         if busy:
-            unknown |= 1 << 13 | 1 << 16
+            unknown |= 1 << 16
     return value, unknown
 
 
@@ -387,7 +415,7 @@ def deliver(world, seg, value, context):
                     s["mem_fail"] = (0,) * NUM_MEMS
                     s["run_next"] = result
                     s["runs"] += 1
-                    chains["run"] = ("step_end", "run_end")
+                    chains["run"] = ("step_end", "image_written", "run_end")
     elif seg == BIRA:
         s["mem_sel"] = value & 15
     elif seg == FUSE:
@@ -433,6 +461,8 @@ def unit_event(world, name):
     if kind == "step_end":
         s["status"], s["repairs"], s["changed"], s["mem_fail"] = s["run_next"]
         s["stage"] = 1
+    elif kind == "image_written":
+        s["stage"] = 2
     elif kind == "run_end":
         s["mb_busy"], s["mb_done"], s["stage"] = 0, 1, 0
         s["mb_fail"] = int(any(s["mem_fail"]))
@@ -524,6 +554,13 @@ class TapModel:
         self.values = {}
         self.burst_start = None
         self._scan = None
+        # clk cycle sampled in the current TCK cycle, and per unit-event chain the events added and the
+        # (earliest, latest) clk cycles in which a read can first and must show each one
+        self.clk_now = None
+        self.chain_added = {}
+        self.windows = {}
+        self.capture_cycle = None
+        self.update_cycle = None
 
     # world set
 
@@ -563,6 +600,8 @@ class TapModel:
         """Everything queued and every unit event has happened (the caller waited long enough)."""
         self.worlds = self.reachable(keep=lambda world: not world.queue and not world.chains)
         self._check_alive("settle")
+        self.chain_added = {}
+        self.windows = {}
 
     def drain(self):
         """Every queued update has arrived (the caller waited long enough); unit events are left open."""
@@ -595,12 +634,29 @@ class TapModel:
             for world in self.worlds:
                 world.chains["head"] = events
             self.worlds = self._unique(self.worlds)
+        self.chain_added["head"] = len(events)
+        self.windows.pop("head", None)
 
     def add_events(self, name, events):
         """Unit events that the stress set off, in order, after any still to come on the same chain."""
         for world in self.worlds:
             world.chains[name] = world.chains.get(name, ()) + tuple(events)
         self.worlds = self._unique(self.worlds)
+        self.chain_added[name] = self.chain_added.get(name, 0) + len(events)
+
+    def set_window(self, name, index, earliest, latest):
+        """Event index (counted over the events added to the chain) can show in a read from clk cycle
+        earliest on and must show from latest on."""
+        self.windows.setdefault(name, {})[index] = (earliest, latest)
+
+    def _on_time(self, world):
+        low, high = self.clk_now, self.clk_now + CAPTURE_SKEW
+        for name, marks in self.windows.items():
+            done = self.chain_added.get(name, 0) - len(world.chains.get(name, ()))
+            for index, (earliest, latest) in marks.items():
+                if high < earliest and done > index or low > latest and done <= index:
+                    return False
+        return True
 
     def release_in_flight(self):
         self.in_flight = False
@@ -650,6 +706,9 @@ class TapModel:
         self.rst_low = True
         self.in_flight = False
         self.paced = False
+        # the reset wipes the unit-event chains, so their timing goes with them
+        self.chain_added = {}
+        self.windows = {}
         if self.burst:
             # the pads drop their queue, so the head state after the reset is taken from the pads' model
             self.traffic = True
@@ -765,6 +824,15 @@ class TapModel:
                 reached = [world for world in reached if not world.queue]
                 if self.observe and len(reached) < before:
                     self.seen["reads after the crossing bound"] = self.seen.get("reads after the crossing bound", 0) + 1
+            if self.observe and self.windows and self.clk_now is not None:
+                timed = [world for world in reached if self._on_time(world)]
+                if not timed:
+                    raise TestbenchError("no clk side history fits the pad timing of its unit events")
+                if len(timed) < len(reached):
+                    name = f"reads narrowed by the {' and '.join(sorted(self.windows))} timing"
+                    self.seen[name] = self.seen.get(name, 0) + 1
+                reached = timed
+            self.capture_cycle = self.cycle
             for world in reached:
                 worlds.append(world.clone(captured=self._captures(world)))
             self.worlds = worlds
@@ -840,7 +908,7 @@ class TapModel:
             pinned("capture DEAD", lambda s: s["cap_dead"])
         if opened >> TOP & 1:
             pinned("top CAP_FAULT", lambda s: int(bool(s["cap_timeout"] or s["cap_dead"])))
-        if opened >> BIRA & 1 and not any(state["image_busy"] for state in states):
+        if opened >> BIRA & 1 and not any(state["image_busy"] or state["stage"] == 1 for state in states):
             for m in range(NUM_MEMS):
                 pinned("BIRA STATUS", lambda s: s["status"][m])
         if opened >> FUSE & 1 and not any(state["image_busy"] or state["prog_next"] for state in states):
@@ -950,6 +1018,7 @@ class TapModel:
                                       f"{SEG_NAMES[seg]} {bits(sent, layout[('seg', seg)], WRITE_BITS[seg]):#x}"
                                       for seg in segments))
             self.gap = 0
+            self.update_cycle = self.cycle
             self.gap_needed = settled_gap(max(len(world.queue) for world in self.worlds))
             self.updates_sent += len(segments)
         self.open = new_open.pop()
@@ -1048,6 +1117,7 @@ class TapStress:
         self.seed = seed
         self.operations = operations
         self.rng = random.Random(seed * 104729 + 71)
+        self.aim_rng = random.Random(seed * 7919 + 13)
         self.bench = ScanBench(dut, seed=seed)
         self.jtag = None
         self.model = TapModel()
@@ -1059,6 +1129,8 @@ class TapStress:
         self.fuses_burned = 0
         self.chain_rises = []
         self.runs_tallied = 0
+        self.burst_timing = None
+        self.capture_timing = None
         self.run_results = {name: 0 for name in memory.mm.STATUS_NAMES.values()}
 
     def count(self, name):
@@ -1092,6 +1164,7 @@ class TapStress:
         """Drive (tms, tdi) per TCK cycle with TCK running and feed the model. events are (cycle, offset ns
         after that cycle's falling edge, name, callback); the model learns of each at its place."""
         dut = self.dut
+        pads = self.bench.pads
         driver = self.jtag.driver
         driver.dr_val = None
         if self.model.tap not in (RTI, TLR):
@@ -1122,7 +1195,7 @@ class TapStress:
             dut.tms.value = tms
             dut.tdi.value = tdi
             await ReadOnly()
-            seen.append((to_int(dut.tdo), to_int(dut.tdo_en), fired))
+            seen.append((to_int(dut.tdo), to_int(dut.tdo_en), fired, int(pads.cycle.value)))
             await RisingEdge(dut.tck)
             await FallingEdge(dut.tck)
         driver.clock_gated = False
@@ -1135,12 +1208,39 @@ class TapStress:
 
     def feed(self, cycles, seen):
         model = self.model
-        for (tms, tdi), (tdo, tdo_en, fired) in zip(cycles, seen):
+        self.set_windows()
+        for (tms, tdi), (tdo, tdo_en, fired, clk_cycle) in zip(cycles, seen):
             # events fire in the first half of the cycle, before the rising edge the cycle ends with
             for _, name in fired:
                 getattr(model, name)()
+            model.clk_now = clk_cycle
             model.step(tms, tdi, tdo, tdo_en)
+        model.clk_now = None
         model.finish_scan_checks()
+
+    def set_windows(self):
+        """Timing of the burst's head states and of the capture events from the pads' logs, read once the
+        cycles have run. An event whose cause the pads have not logged yet gets no window."""
+        model = self.model
+        burst = self.burst_timing
+        if burst is not None and "head" in model.chain_added:
+            base, spans = burst
+            taken = len(self.bench.accepted)
+            for index, (first, last) in enumerate(spans):
+                if base + first < taken:
+                    earliest = self.bench.accepted[base + first]
+                    latest = self.bench.accepted[base + last] + HEAD_LATE_CYCLES if base + last < taken \
+                        else math.inf
+                    model.set_window("head", index, earliest, latest)
+        timing = self.capture_timing
+        if timing is not None and "capture" in model.chain_added:
+            base_request, offsets = timing
+            if len(self.bench.request_log) > base_request:
+                request = self.bench.request_log[base_request][0]
+                for index, offset in offsets.items():
+                    cycle = request + offset
+                    model.set_window("capture", index, cycle - CAPTURE_SLACK,
+                                     cycle + CAPTURE_SLACK + STATUS_LAG_CYCLES)
 
     def report(self):
         self.log.info("the last operations, oldest first:\n  " + "\n  ".join(self.history[-16:]))
@@ -1318,7 +1418,7 @@ class TapStress:
         return scan_cycles(rng, self.start_state, "ir", tdi, pauses=int(rng.random() < 0.2),
                            idle_before=rng.randint(0, 2))
 
-    async def segnet_scan(self, writes=None, next_open=None, select_ir=None, exact=False):
+    async def segnet_scan(self, writes=None, next_open=None, select_ir=None, exact=False, idle_before=None):
         """IR scan when needed, then one SEGNET DR scan with random walks through Pause-DR."""
         rng = self.rng
         model = self.model
@@ -1338,8 +1438,9 @@ class TapStress:
             start_state = RTI
         vector, length = self.segnet_vector(values, next_open)
         tdi = [vector >> p & 1 for p in range(length)] if exact else self.shift_bits(vector, length)
-        cycles += scan_cycles(rng, start_state, "dr", tdi, pauses=rng.choice([0, 0, 0, 1, 2]),
-                              idle_before=rng.randint(0, 3), idle_after=rng.randint(1, 4))
+        pauses, drawn = rng.choice([0, 0, 0, 1, 2]), rng.randint(0, 3)
+        cycles += scan_cycles(rng, start_state, "dr", tdi, pauses=pauses,
+                              idle_before=drawn if idle_before is None else idle_before, idle_after=rng.randint(1, 4))
         if model.ir != IR_SEGNET and not cycles[:1]:
             raise TestbenchError("SEGNET scan without its instruction")
         done = await self.perform(cycles)
@@ -1510,32 +1611,34 @@ class TapStress:
         model.resync = self.model.common("resync")
 
     def random_packets(self):
+        """Random packets, each as its list of words, fed to the pads' model."""
         rng = self.rng
         bench = self.bench
         model = bench.model
-        words = []
+        packets = []
         for _ in range(rng.randint(1, 5) if rng.random() < 0.5 else rng.randint(6, 14)):
             draw = rng.random()
             if draw < 0.2 or not model.configured and draw < 0.45:
                 configs = random_configs(rng, bench.num_nodes, shifts=rng.randint(1, 20), warmup=rng.randint(0, 3),
                                          enable=0.8)
-                words += model_feed(bench, model.config_packet(configs))
+                packets.append(model_feed(bench, model.config_packet(configs)))
                 if model.configured:
-                    words += model_feed(bench, model.mask_packet(x_free_masks(model)))
+                    packets.append(model_feed(bench, model.mask_packet(x_free_masks(model))))
             elif draw < 0.55 and model.configured:
-                words += model_feed(bench, model.random_pattern(rng, rng.choice([0, 0, FLAG_DISCARD])))
+                packets.append(model_feed(bench, model.random_pattern(rng, rng.choice([0, 0, FLAG_DISCARD]))))
             elif draw < 0.75:
-                words += model_feed(bench, packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)]))
+                payload = [rng.getrandbits(32) for _ in range(bench.num_nodes)]
+                packets.append(model_feed(bench, packet(STATUS, 0, payload)))
             elif draw < 0.85:
-                words += model_feed(bench, packet(CLEAR))
+                packets.append(model_feed(bench, packet(CLEAR)))
             elif draw < 0.93:
                 bad = packet(STATUS, 0, [0] * bench.num_nodes)
                 bad[-1] ^= 1 << rng.randrange(16)
-                words += model_feed(bench, bad)
+                packets.append(model_feed(bench, bad))
             else:
                 upper = rng.getrandbits(24)
-                words += model_feed(bench, [upper << 8 | (crc8(upper) ^ rng.randint(1, 255))])
-        return words
+                packets.append(model_feed(bench, [upper << 8 | (crc8(upper) ^ rng.randint(1, 255))]))
+        return packets
 
     async def op_traffic(self):
         """Packets on the pads, errored ones among them, while the TAP runs scans that update no host or
@@ -1550,8 +1653,9 @@ class TapStress:
         start = (tuple(model.counters), model.configured, model.resync)
         self.model.forbid_deferred = True
         scratch = copy.deepcopy(model)
-        words = self.random_packets()
-        trajectory = self.head_trajectory_from(scratch, words)
+        packets = self.random_packets()
+        words = [word for words in packets for word in words]
+        trajectory, spans = self.head_trajectory_from(scratch, packets)
         final = (tuple(model.counters), model.configured, model.resync)
         if (trajectory[-1] if trajectory else start) != final:
             raise TestbenchError(f"word by word the pads' model ends in {trajectory[-1:]}, whole in {final}")
@@ -1560,6 +1664,7 @@ class TapStress:
             await self.segnet_scan(writes={}, next_open=watched, exact=True)
         self.model.begin_burst(start, trajectory)
         bench.gaps = rng.choice([0.0, 0.9, 0.97, 0.98])
+        self.burst_timing = (len(bench.accepted), spans)
         bench.submit(words, model=False)
         self.count("traffic burst")
         if len(set(trajectory)) > 1:
@@ -1584,21 +1689,39 @@ class TapStress:
                                        select_ir=False)
             else:
                 await self.op_instruction()
+        # Reads aimed into the rest of the burst draw from their own source, so that the seed's other
+        # operations stay as they were.
+        self.rng = self.aim_rng
+        try:
+            for _ in range(BURST_READS):
+                if self.model.traffic or not len(bench.queue):
+                    break
+                await self.segnet_scan(writes={}, next_open=self.model.open | 1 << TOP | 1 << HOST, select_ir=False)
+        finally:
+            self.rng = rng
         if self.model.seen.get("head state read while a burst runs", 0) > before:
             self.count("burst with the head state compared while it runs")
         self.model.forbid_deferred = False
         await self.quiet_pads()
+        self.burst_timing = None
 
-    def head_trajectory_from(self, scratch, words):
+    def head_trajectory_from(self, scratch, packets):
+        """The head states that the packets pass through, word by word, and for each the first and last
+        word (counted over the burst) of the packet that moves the head into it."""
         states = []
+        spans = []
         last = (tuple(scratch.counters), scratch.configured, scratch.resync)
-        for word in words:
-            scratch.feed([word])
-            state = (tuple(scratch.counters), scratch.configured, scratch.resync)
-            if state != last:
-                states.append(state)
-                last = state
-        return states
+        first = 0
+        for words in packets:
+            for word in words:
+                scratch.feed([word])
+                state = (tuple(scratch.counters), scratch.configured, scratch.resync)
+                if state != last:
+                    states.append(state)
+                    spans.append((first, first + len(words) - 1))
+                    last = state
+            first += len(words)
+        return states, spans
 
     async def op_deferred(self):
         """A packet cut on the pads holds host and capture updates: PENDING reads 1 until the rest of the
@@ -1809,11 +1932,11 @@ class TapStress:
                 return m
         return None
 
-    async def op_chain_read(self):
+    async def op_chain_read(self, repair=False):
         """A March run whose step end changes the BIRA segment, and a read whose Capture-DR comes a few TCK
         cycles after the repair chain starts to shift. A read that shows the new results with MBIST busy
         was taken between the step end and the end of the run, where the fuse segment must not show
-        BUSY."""
+        BUSY. With repair, the run must leave a new repair for PROGRAM to burn."""
         rng = self.rng
         await self.wait_settled()
         if self.idle_world() is None:
@@ -1831,16 +1954,20 @@ class TapStress:
             return
         result = memory.run_result(state["store"], state["background"], state["repairs"], state["changed"],
                                    self.model.faults)
-        for _ in range(3):
-            if self.visible_change(state, result) is not None:
+        for _ in range(FAULT_DRAWS if repair else 3):
+            if self.visible_change(state, result) is not None and (not repair or new_repair(state, result)):
                 break
-            self.set_faults(memory.new_faults(rng, self.faults, state["repairs"], unrepairable=rng.random() < 0.3))
+            worn = [m for m in range(NUM_MEMS) if result[0][m] == memory.mm.UNREPAIRABLE] if repair else []
+            self.set_faults(memory.new_faults(rng, self.faults, state["repairs"],
+                                              unrepairable=not repair and rng.random() < 0.3, fresh=worn))
             result = memory.run_result(state["store"], state["background"], state["repairs"], state["changed"],
                                        self.model.faults)
         selected = self.visible_change(state, result)
         if selected is None:
             self.count("chain read without a visible step end")
             return
+        if repair and not new_repair(state, result):
+            self.count("chain read without a new repair")
         wanted = 1 << TOP | 1 << BIRA | 1 << FUSE
         writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
         if BIRA in writes:
@@ -1886,14 +2013,17 @@ class TapStress:
         state = self.idle_world()
         if state is None:
             return
-        if not any(state["changed"]) and rng.random() < 0.8:
+        if not any(state["changed"]) and (rng.random() < 0.8 or not self.stats.get("PROGRAM that burned fuses")):
             # a run first, so that the pass has repairs to burn; unrepairable memories start again
             worn = [m for m in range(NUM_MEMS) if state["status"][m] == memory.mm.UNREPAIRABLE]
             self.set_faults(memory.new_faults(rng, self.faults, state["repairs"], fresh=worn))
-            await self.op_chain_read()
-            state = self.idle_world()
-            if state is None:
-                return
+            for _ in range(3):
+                await self.op_chain_read(repair=True)
+                state = self.idle_world()
+                if state is None:
+                    return
+                if any(state["changed"]) or self.stats.get("PROGRAM that burned fuses"):
+                    break
         if not self.model.open >> FUSE & 1:
             if not await self.segnet_scan(writes={}, next_open=self.model.open | 1 << FUSE, exact=True):
                 return
@@ -1990,6 +2120,11 @@ class TapStress:
             raise TestbenchError("capture fields not applied on quiet pads")
         bench.clkctl(never).mode.value = 1
         dead = state["cap_dead"]
+        settle, window = max(1, bits(value, 0, 8)), max(1, bits(value, 8, 8))
+        if not dead >> never & 1:
+            # the first sequence from its requests rising together: cap_start, TIMEOUT, DEAD and the release
+            self.capture_timing = (len(bench.request_log), {
+                0: -1 - settle, 1: timeout, 2: 2 + timeout + release, 3: 2 + settle + timeout + release + window})
         model.domain_pulses = pulses
         model.domain_captures = [bool(enable >> d & 1 and not dead >> d & 1) for d in range(NUM_DOMAINS)]
         words = []
@@ -2016,6 +2151,7 @@ class TapStress:
             await self.segnet_scan(writes={}, next_open=watched, select_ir=False, exact=True)
         self.model.forbid_deferred = False
         await self.quiet_pads()
+        self.capture_timing = None
         self.model.capture_traffic = False
         self.check_status_pins()
         # take the domain back: the held request meets a late acknowledge, before or after a CLEAR
@@ -2133,12 +2269,20 @@ class TapStress:
         await self.op_check()
         self.tally_runs()
         self.fuses_burned = bin(self.any_world().state["array"]).count("1")
+        burns = self.stats.get("PROGRAM that burned fuses", 0)
+        if burns < BURN_FLOOR:
+            self.problems.append(f"{burns} PROGRAMs burned fuses, fewer than {BURN_FLOOR}")
         values = {name: sorted(found) for name, found in sorted(self.model.values.items())}
         self.log.info(f"seed {self.seed}: {self.model.cycle} TCK cycles, {self.model.updates_sent} segment updates, "
                       f"resets {self.model.reset_counts}; "
                       f"{dict(sorted(self.stats.items()))}; reads {dict(sorted(self.model.seen.items()))}; "
                       f"values read {values}; run results {self.run_results}; fuses burned {self.fuses_burned}")
         assert not self.problems, f"seed {self.seed}:\n  " + "\n  ".join(self.problems[:12])
+
+
+def new_repair(state, result):
+    """Some memory gets a repair that is not yet in the fuses."""
+    return any(after and not before for before, after in zip(state["changed"], result[2]))
 
 
 def model_feed(bench, words):
