@@ -9,7 +9,11 @@ cover: mode cover
 cover: depth 60
 
 [engines]
-prove: abc pdr
+# One output, the OR of the assertions, and pdr's second -l turns off the
+# anytime schedule that sby asks for. That schedule gives each output a time
+# slice, so the search depended on machine load, and one loaded run was still
+# going after 40 minutes where others proved in seconds.
+prove: abc orpos; pdr -l
 cover: smtbmc boolector
 
 [script]
