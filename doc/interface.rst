@@ -1758,7 +1758,10 @@ updates are deferred as described above.
 
 The instruction store and background reset to zero. INS_DATA and BG_DATA have
 no register of their own: they read the addressed word, and a changed value is
-stored only with INS_WRITE or BG_WRITE. BG_INDEX 5 to 7 writes nothing and
+stored only with INS_WRITE or BG_WRITE. A value other than the addressed word
+still counts as a changed field, so such an update without INS_WRITE or
+BG_WRITE is not ignored. It stores nothing, and it is refused or accepted like
+any other update and sets or clears REFUSED. BG_INDEX 5 to 7 writes nothing and
 reads zero, and word 4 holds bits 15:0 only. When START comes in the same
 update as a write, the write happens first and the run uses the new contents.
 A refused update is refused whole. DONE and FAIL hold until the next START,
