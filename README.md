@@ -111,8 +111,9 @@ The test command is `make test`.
 The simulator builds compile through ccache when it is installed, with the cache in `build/ccache`,
 and delete their objects and precompiled headers once linked (about 240 MB each), and `make mutants`
 deletes each copy's builds once its test has run, so CI needs about 2.5 GB of disk.
-A mutant's copy of the tree differs from the tree in one line, so its build takes nearly every object
-from the cache once the first mutant on the same testbench has built it. The generated C++ is compiled
+A mutant's copy of the tree differs from the tree in one line, and it builds as the test stage does
+(with coverage, from the tree's own source paths but for the mutated file), so its build takes nearly
+every object from the test stage's cache; `make mutants` run alone compiles its first copies cold. The generated C++ is compiled
 at `-O1`, and each build runs `make` with two jobs (`FR_BUILD_JOBS`) because pytest already runs
 `JOBS` tests side by side. `dv/conftest.py` starts the longest test groups first.
 
@@ -250,24 +251,26 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - After a MASK, PATTERN or FLUSH header of the wrong length at a pad boundary, a waiting update
   waits for the claimed length or for the next header the head takes by length, normally the
   recovery CONFIG (design review C26, stated in the specification).
-- The memory stress models the top segment's REFUSED bit only as following the fuse segment's,
-  and a refused RELOAD cut by `rst_n` is read as refused only when the cut comes late enough in the
-  run (seeds 1, 3 and 4, not seed 2). A START or INS_WRITE never meets a run of 1,800 cycles or
-  less, because the generator draws such a program again.
+- The memory stress never meets a START or INS_WRITE in a run of 1,800 cycles or less, because the
+  generator draws such a program again. It does not compare UPD_COUNT (an update in flight or queued
+  at `rst_n` leaves the count open), nor the read-back of PULSE, SENSE, INS_ADDR and BG_INDEX, and
+  during a run it checks MBIST_FAIL and UNREPAIRABLE as ranges. No run had both REFUSED bits set.
 - Queued segment updates cross lowest segment first even when separate Update-DRs wrote them, so
   while the crossing is held (`rst_n` low or TCK stopped) they can cross out of scan order; a
   PROGRAM queued before a START then crosses after it and is refused. The specification states the
   order and tells the tester to wait on UPD_COUNT. The crossing pace of 6 TCK cycles per update
   holds for TCK at 50 MHz or slower only.
-- The TAP stress checks the head state during a burst only against the order of the states the
-  packets pass through, not against when the pads took each word, and few reads fall inside a burst
-  (0 or 1 per seed show a state other than the burst's first and last). The capture bits are
-  checked for order, not for cycle timing. PROGRAM burns fuses on seeds 2, 3 and 4 only; on seeds 1,
-  5 and 6 no PROGRAM found a changed repair. Its aim at the repair-chain shift reads an internal
-  net of `fr_top` (`rc_shift`). Its model checks the crossing bound with the 9-cycle status lag as
-  slack, and the reload bound with the image terms at their maximum. Plans it cannot model (a START
-  with a new repair during a programming pass, `rst_n` during a programming pass, a PULSE outside 10
-  to 40 cycles) are drawn again.
+- The TAP stress holds each head state to a window of pad cycles, from the first word of the packet
+  that causes it to its last word plus one TCK cycle and the 9-cycle status lag, because the
+  specification fixes neither the cycle in a packet at which a drop is counted nor the head's
+  pipeline. Few reads still fall inside a burst (0 or 1 per seed show a state other than the
+  burst's first and last). Capture bits are held to the cycles of the capture table in the first
+  sequence of each capture run only, and to order after it. The BIRA fields of a step are open
+  until the repair-chain shift can start, because the specification bounds neither the analysis nor
+  the image write after a step end. The aim at the repair-chain shift reads an internal net of
+  `fr_top` (`rc_shift`), because an aim from the specification's timing missed the shift in all 19
+  tries. Plans it cannot model (a START with a new repair during a programming pass, `rst_n` during
+  a programming pass, a PULSE outside 10 to 40 cycles) are drawn again.
 - The 16-node scan stress seeds send few corrupted compare PATTERNs (1 to 8 per seed), and the
   lost-packet rounds ahead of a CONFIG or a discard-unload PATTERN are made-up packets rather than
   the tester's own.
@@ -276,11 +279,14 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
 - `fr_node` has exactly the 188 ps of setup slack that the budget asks for, with no margin; its
   worst path (ring valid to a mask clock-gate enable) is the one it had at 223 ps, mapped otherwise.
-- The wrapper tests do not run 3 or 4 capture pulses, timeouts or dead domains with wrapped cores,
-  a TCK update while a CONFIG waits for a capture, the reduced builds, rings of more than five
-  nodes, bridges between wires that are not neighbours or several faults at once, or compare mode
-  in the outward test. The largest wrapper (512 inputs and 512 outputs) runs only in `make
-  regression`.
+- The wrapper tests do not run the reduced builds, rings of more than five nodes, a capture-segment
+  update while a CONFIG waits for a capture, or a late acknowledge after a domain went dead, and
+  they run 3 and 4 capture pulses only with random patterns in normal mode, not in the compare-mode
+  inward test. The wrapper model takes pulse p of every domain in one cycle, which holds only while
+  the clock controllers have equal delays, as in the tests. The specification does not say whether a
+  MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
+  meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
+  512 outputs) runs only in `make regression`.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
