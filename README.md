@@ -166,10 +166,9 @@ with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
 and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-`fr_coll` was laid out on the release 1.0 revision, and `fr_wrap` and `fr_node` on the revision
-that adds the core wrapper. The other units were laid out on earlier revisions whose RTL of that unit
-is the same as now, except `fr_host`, whose row is from the RTL before the core wrapper's CONFIG
-wait and MODE check.
+`fr_coll` was laid out on the release 1.0 revision, and `fr_wrap`, `fr_node` and `fr_host` on the
+revision that adds the core wrapper (`fr_host` took 116 minutes with two threads on a busy machine).
+The other units were laid out on earlier revisions whose RTL of that unit is the same as now.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
@@ -181,14 +180,15 @@ wait and MODE check.
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
 | `fr_tap` | 5,371 / 7,335 | 997 / 1,214 | 31 / 21 |
-| `fr_host` | 5,954 / 7,215 | 175 / 771 | 24 / 31 |
+| `fr_host` | 6,018 / 7,281 | 265 / 771 | 28 / 32 |
 | `fr_bira` (group 1) | 7,154 / 8,463 | 61 / 811 | 26 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
 small memory list (46,329 cells) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
-the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed on the RTL of this revision (388 s
-for the two with two jobs). The routed netlists are not simulated.
+the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed on the RTL of this revision, which
+adds the core wrapper's outputs (3,742 s for the two with one job on a heavily loaded machine), and
+on the release 1.0 revision. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
 repository: 64 chains of 16 scan cells and 1,803 two-input gates (10,486 stuck-at faults). The test
@@ -238,8 +238,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   220 ps and that of this revision 273 ps, so the flat ABC mapping of the whole design moves this
   path by tens of picoseconds with changes elsewhere. The layout of `fr_bira` meets timing at both
   corners. The path is not pipelined further.
-- `fr_host` was not laid out again after the core wrapper's CONFIG wait and MODE check; its layout
-  figures are from the RTL before them.
 - Bus efficiency below 97 percent whenever F is 124 bits or less (seeds 1, 2, 4, 5, 7, 14 and
   no-compare seed 1, expected failures): the cores shift at most once per four cycles, which bounds
   the figure at F / 128.
