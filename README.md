@@ -135,10 +135,10 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.15 percent of lines and 95.18 percent of branches on release 1.0 (2-job CI run), every cover point of the verification plan hit, 35 exclusions from the 4 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 34 in the table (17 control, 17 data path). M37 to M40, drawn over the core wrapper and its node and head lines, were each killed on their copies (M37, M38 and M40 by `test_wrap_top`, M39 by `test_scan_stress`); the other 30, as run on the revision before release 1.0: 24 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it) (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.54 percent of lines and 95.34 percent of branches (2-job CI run of this revision's code), every cover point of the verification plan hit, 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 34 in the table (17 control, 17 data path), as run by CI on this revision's code: 28 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M37 to M40 were drawn over the core wrapper and its node and head lines (`dv/mutants.tsv`) | `make mutants` |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a machine busy with other builds, empty HOME, on the revision before release 1.0: 101.6 minutes, 149 passed, 0 failed (lint 44 s, elab 35 s, `make test` 4,006 s with formal beside it for 1,719 s, mutants 1,965 s), which misses the bound. Mutants that run only their killing cocotb test, formal beside the mutant stage as well, three capture patterns per efficiency seed, a table CRC-16 in the model and one build fewer were added after it; a 2-job run of release 1.0 passed its test stage in 4,165 s (144 passed, 7 expected failures, formal beside it and done before the mutants) and lint, elab and coverage in 80 s, and was in its mutant stage at 73 minutes when this was written, so the bound is not confirmed. 8 jobs: 21.8 minutes on an idle machine two revisions before release 1.0; not measured since | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a shared machine, empty HOME, on this revision's code: 78.0 minutes (4,680 s), 153 passed, 0 failed (lint 55 s, elab 29 s, `make test` 3,270 s with 148 passed and 7 expected failures, coverage 4 s, mutants 1,276 s, formal 3,111 s beside test and mutants and done before them). Release 1.0: 86.4 minutes with 2 jobs. 8 jobs: 26.9 minutes (1,611 s, landing CI) on the revision that first added the core wrapper, before the last test additions | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_wrap`
 and `fr_top` were synthesized on the RTL of this revision, `fr_coll` on that of release 1.0, and the
@@ -210,12 +210,11 @@ proofs, mutants and figures given above. Four targets are missed, each at its be
 | Setup slack of the whole design | at least 188 ps | 182 ps (`fr_top`; every unit alone meets it) | `make synth` |
 
 The collar meets its limit at 638 cells. On the release revision `fr_coll` was laid out again (the
-RTL of the other units had not changed since their layout). `make regression` ran 26 items in 69
-minutes with three jobs on a shared machine, and 25 passed. The one that failed stopped at a fixed
-bound of 40,000 cycles in `test_program_with_reload`, which the longer runs of the default memory
-list exceed; with that bound set as for every other run, the case passed alone on the default list.
-The CI time with two jobs is not yet confirmed, so the tag `v1.0` waits for it. The known issues
-that remain at release are listed below.
+RTL of the other units had not changed since their layout). On the release revision `make
+regression` passed, all 26 items in 34.4 minutes with four jobs on a shared machine, the gate-level
+tests included, and CI passed with two jobs in 86.4 minutes (5,183 s). The tag `v1.0` is a commit on
+the release revision that adds only these figures to its README. The known issues that remain at
+release are listed below, with those of the later work.
 
 ## Known issues
 
@@ -288,12 +287,13 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 2 jobs: the revision before release 1.0 took 101.6 minutes, over the 100-minute bound,
-  and the run of release 1.0 after the cost changes had not finished when this was written, so the
-  bound is not confirmed. The 8-job time was not measured on release 1.0, and neither time on the
-  revision that adds the core wrapper, whose tests and four mutant rows add to both.
+- CI with 8 jobs was timed only on the revision that first added the core wrapper (26.9 minutes),
+  not on release 1.0 alone and not since the TAP stress and wrapper tests grew (their 2-job time is
+  in the CI row above). The release revision's head proof uses pdr's anytime schedule, whose time
+  slices make it depend on machine load; this revision runs it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
-- `make regression` took 69 minutes with three jobs on a shared machine; it was not timed on an
-  idle one.
+- `make regression` took 34.4 minutes with four jobs on a shared machine on the release revision; it
+  was not timed on an idle one, and on this revision only its largest wrapper test was run (it
+  passed in 252 s).
