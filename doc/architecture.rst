@@ -59,6 +59,9 @@ Units
      - Core-boundary wrapper, one per core outside ``fr_top``: wrapper cells
        (``fr_wrap_cell``) in front of the core's chains and a mode mux on every
        functional input and output.
+   * - ``fr_lbist``
+     - Logic BIST: PRPG and packet generator in front of the head, MISR at
+       the tail, and the ``clk`` side of the LBIST segment.
    * - ``fr_tap``
      - IEEE 1149.1 TAP and the segment network, crossing to ``clk`` through
        ``fr_hs``.
@@ -363,6 +366,76 @@ The slot grows by 14 cells, the mode register, the enable and the gate. Its
 worst path is the same before and after (``ri_valid`` to the enable of a mask
 clock gate), and the slack moved with the mapping of that shared logic. The
 host grows by two stored MODE bits per node position and the wait.
+
+Logic BIST
+----------
+
+Logic BIST reuses the whole scan path. ``fr_lbist`` is a second source at the
+head's input: once granted, it hands the head complete PATTERN and FLUSH
+packets built from a PRPG, in place of the words of the pad input queue, and
+a MISR watches the words that the tail sends out. Nothing in the nodes,
+decompressors, compactors or the capture sequencer changes, so the per-core
+slot does not grow. The head still checks lengths, repacks, paces and holds
+for capture, so a generated pattern moves exactly like a tester pattern.
+
+We grant a run at the same quiet point at which the host and capture updates
+are applied, and only once neither is pending, because a start decided on the
+configuration of one cycle earlier can meet a CONFIG that fails its CRC or a
+capture setting that is still waiting (design review L1 and L2). The head
+takes the header check and CRC-16 of the generated packets as good, so the
+generator builds no CRC (L5).
+
+.. list-table:: Interface between ``fr_lbist`` and the other units
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``tap_wr_valid[6]``, ``tap_wr_data[113:0]``
+     - ``fr_tap``, ``fr_lbist``
+     - LBIST segment update, one cycle
+   * - ``seg_lbist_rd[175:0]``
+     - ``fr_lbist``, ``fr_tap``
+     - LBIST segment read view
+   * - ``lb_pending``
+     - ``fr_lbist``, ``fr_host``
+     - a start waits, so the pads stop at the next boundary as for an
+       update
+   * - ``lb_quiet``
+     - ``fr_host``, ``fr_lbist``
+     - quiet point for a start: pads and head at a boundary with
+       ``in_ready`` low, ring empty, no hold armed, ``cap_hs_idle``, no host
+       or capture update pending, no run active
+   * - ``lb_geo_ok``
+     - ``fr_host``, ``fr_lbist``
+     - head configured and no enabled node in compare mode (registered)
+   * - ``lb_pattern_len[15:0]``, ``lb_flush_len[15:0]``
+     - ``fr_host``, ``fr_lbist``
+     - PATTERN and FLUSH lengths of the geometry in effect
+   * - ``lb_active``
+     - ``fr_lbist``, ``fr_host``
+     - run granted and not ended (registered); the head takes its words from
+       ``lb_data``, keeps ``in_ready`` low, takes header checks and CRC-16 as
+       good and holds host and capture updates
+   * - ``lb_valid``, ``lb_data[31:0]``
+     - ``fr_lbist``, ``fr_host``
+     - next generated word, from flops
+   * - ``lb_pop``
+     - ``fr_host``, ``fr_lbist``
+     - the head takes ``lb_data`` in this cycle
+   * - ``out_valid``, ``out_data``, ``out_sop``, ``out_eop``
+     - ``fr_host``, ``fr_lbist``
+     - words leaving on the pads, with header and trailer marks
+   * - ``cap_fault``
+     - ``fr_cap``, ``fr_lbist``
+     - a capture timed out or a domain went dead (one-cycle event)
+   * - ``cap_hs_idle``
+     - ``fr_cap``, ``fr_host``
+     - sequence idle and every domain done with its handshake or dead, the
+       condition under which a capture update is applied
+   * - ``lbist_busy``, ``lbist_fail``
+     - ``fr_lbist``, ``fr_top``
+     - BUSY and FAIL for the top segment and status outputs
 
 Memory test and repair
 ----------------------

@@ -32,7 +32,8 @@ Each reset may be applied alone.
      - All ``clk`` logic returns to its reset state: the host is unconfigured,
        nodes hold no pending responses and clear their sticky status, the ring
        is empty, ``fr_cap`` is idle with its segment fields at reset values,
-       MBIST is idle, the fuse controller starts a reload, and every ``clk``
+       MBIST is idle, the fuse controller starts a reload, a logic BIST run
+       ends with its segment cleared, and every ``clk``
        side register of the segment network takes its reset value. While
        ``rst_n`` is low ``in_ready``, ``out_valid``, ``core_shift``,
        ``core_se``, ``cap_req``, ``otp_prog`` and ``otp_sense`` are low,
@@ -141,7 +142,8 @@ Top-level ports
      - 1
      - IEEE 1149.1 test access port.
    * - ``sts_repair_done``, ``sts_mbist_busy``, ``sts_mbist_fail``,
-       ``sts_scan_fail``, ``sts_cap_fault``
+       ``sts_scan_fail``, ``sts_cap_fault``, ``sts_lbist_busy``,
+       ``sts_lbist_fail``
      - out
      - 1
      - Status outputs, the same bits as in the top segment.
@@ -989,6 +991,202 @@ middle of an inward pattern of core A makes A's outputs drive the fabric at
 once with A's half-shifted state, and they are only meaningful after A itself
 has been reset.
 
+Logic BIST
+----------
+
+In logic BIST the scan network tests the cores with pseudo-random patterns
+that it makes itself and checks one signature on chip, so the pads carry only
+a CONFIG and a MASK before a run. ``fr_lbist`` sits in front of the head's
+pad input as a second source. During a run it builds complete PATTERN and
+FLUSH packets whose payload words come from a PRPG, and the head checks
+their lengths, repacks, paces, holds during capture and commits them as it
+does pad packets. Each node's decompressor spreads the stimulus bits of its
+slots over the core's chains as usual, and the compacted responses return in
+their slots. A MISR at the tail takes every returned payload word of the run.
+When the last trailer of the run has returned, the MISR is compared with
+EXPECTED and the head takes the pads again. The returned packets also go out
+on ``out_data``, so a tester can watch a run.
+
+A run is controlled through the LBIST segment (segment 6, see TAP and segment
+network).
+
+Pattern generator
+~~~~~~~~~~~~~~~~~
+
+The PRPG is a 64-bit LFSR with the characteristic polynomial ``x^64 + x^4 +
+x^3 + x + 1``. It gives the bit sequence ``b`` with ``b[i]`` equal to SEED bit
+``i`` for ``i`` from 0 to 63 and
+
+``b[n + 64] = b[n] ^ b[n + 1] ^ b[n + 3] ^ b[n + 4]``.
+
+The generated payload words of a run are numbered ``j`` from 0, over every
+payload word of every generated packet in the order sent, PATTERN and FLUSH
+alike. Word ``j`` holds ``b[32j + t]`` in bit ``t``, so word 0 is SEED bits
+31:0 and word 1 is SEED bits 63:32. The PRPG is loaded from SEED at the grant
+of every run and advances by one word per generated payload word, never on a
+header or trailer. For example, with SEED ``0x0000_0000_0000_0001``, words 0
+and 1 are ``0x0000_0001`` and ``0x0000_0000``, and word 2 is ``0x0000_0001``
+(``b[64] = b[0]``).
+
+A run of K patterns (K is PATTERNS, 1 to 65,535) is K + 2 packets, sent back to
+back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Opcode, flags
+     - Length
+   * - PATTERN 1
+     - PATTERN, capture and discard-unload (``0x5``)
+     - ceil(N x F / 32)
+   * - PATTERN 2 to K
+     - PATTERN, capture (``0x1``)
+     - ceil(N x F / 32)
+   * - PATTERN K + 1
+     - PATTERN, unload-only (``0x2``)
+     - ceil(N x F / 32)
+   * - FLUSH
+     - FLUSH, none
+     - ceil(D x F / 32)
+
+PATTERN 1 throws away the chains' old contents and any response still pending
+in the nodes. PATTERN ``k`` for ``k`` from 2 to K loads pattern ``k`` and
+unloads the response captured by pattern ``k - 1``, PATTERN K + 1 unloads the
+response of pattern K, and the FLUSH returns the last D responses. N and F
+are those of the configuration in effect at the grant, and the lengths are
+taken then. A generated header carries zero in its CRC-8 field and a generated
+trailer is zero. The head takes the header check and the CRC-16 of every
+generated packet as good, so every returned trailer of a run has COMMIT, and
+the tail rebuilds its CRC-16 as for any packet. The returned headers carry the
+zero CRC-8 field unchanged. The head's length check still applies to
+generated packets. Capture runs after every capture PATTERN with the capture
+segment's settings, exactly as for pad packets.
+
+The head takes a generated word in every cycle in which it would take a pad
+word from a deserializer that is always valid, so a run takes as many
+``clk`` cycles, from its first header to its last trailer at the head, as the
+same K + 2 packets streamed from the pads with no gaps. On ``out_data`` the
+returned packets of a run therefore take as long as those of the same packets
+sent from the pads.
+
+Signature
+~~~~~~~~~
+
+The MISR is 32 bits with the polynomial ``x^32 + x^22 + x^2 + x + 1``. It is
+zero after an accepted START. For every payload word ``w`` of a returned
+packet of the run, in the order and in the cycle in which it leaves on
+``out_data``, it becomes
+
+``m' = ((m << 1) & 0xFFFF_FFFF) ^ (m[31] ? 0x0040_0007 : 0) ^ w``.
+
+Returned headers and trailers do not enter the MISR. The returned packets of
+a run are the K + 2 packets it generated (fewer after ABORT), and no other
+packet returns during a run because the ring is empty at the grant. Every bit
+of a returned payload word is a response bit or zero, so the signature covers
+every observed chain of every enabled core. For example, one returned payload
+word ``0x8000_0001`` after a MISR of ``0x8000_0000`` gives ``0x8040_0006``.
+
+When the trailer of the last generated packet leaves on ``out_data``, the run
+ends in the next cycle: BUSY falls, DONE rises, and PASS rises if the MISR
+equals EXPECTED, FAIL otherwise, all in the same cycle. SIGNATURE reads the
+MISR at every moment and keeps the final value until the next accepted
+START. COMPLETED counts the capture PATTERNs of the run (PATTERN 1 to K) whose
+trailer has left on ``out_data``, so it reads K at DONE.
+
+Starting a run
+~~~~~~~~~~~~~~
+
+A run starts with an update of the LBIST segment that sets START. When it
+reaches the ``clk`` side it is refused at once, with REFUSED set and nothing
+stored, if PATTERNS or SEED in that update is zero or a start is already
+pending or running. Otherwise it stores the write fields, clears DONE, PASS,
+FAIL, REFUSED, ABORTED, CAP_FAULT, COMPLETED and SIGNATURE, and sets PENDING.
+
+A pending start waits for the same quiet point as a host update (see TCK
+updates of the host and capture segments): the head stops taking pad words at
+the next packet boundary on the pads, and the start is decided in the first
+cycle in which the pads and the head are at a boundary with ``in_ready``
+low, the ring is empty, no capture is armed or running, every domain has
+finished its handshake or is dead, and no host or capture update is pending.
+A host or capture update that is pending when the start arrives, or that
+arrives before the decision, is applied first at that quiet point, as it
+would be without the start, so the decision always sees the configuration
+after it. A CONFIG whose header the pads had already given is taken whole and
+decided (forwarded or dropped) before the start is decided.
+
+The start is refused at the decision, with PENDING cleared, REFUSED set and no
+packet sent, when the head is unconfigured or when any enabled node of the
+configuration in effect has compare mode (its expected and mask fields would
+be random). The pads are then taken again as after an update. Otherwise the
+run is granted: PENDING falls and BUSY rises in the same cycle, the PRPG is
+loaded from SEED, and the head takes the generated packets. From the decision
+to the end of the run ``in_ready`` is low in every cycle and words offered on
+the pads wait there. After the run the pads are taken again, or a host or
+capture update that arrived during the run is applied first at the next quiet
+point.
+
+A host or capture update that reaches the ``clk`` side in the cycle of the
+grant or later waits until the run has ended, with its PENDING bit set, so the
+settings never change inside a run. No drop counter advances during a run and
+no pad word enters the head. A capture that times out or meets a dead domain
+during a run does not stop it. It sets CAP_FAULT in the LBIST segment (and
+CAP_FAULT in the returned trailer and the capture segment as usual), so that
+a failing signature can be traced to it.
+
+ABORT and other updates
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An update with ABORT set that reaches the ``clk`` side while a start is
+pending withdraws it: PENDING falls, ABORTED rises and the pads are taken
+again at the quiet point as after an update. During a run, ABORT stops the
+generator from starting another packet. A packet whose header the head has
+already taken is completed, and the run ends, with BUSY falling and ABORTED
+rising in the same cycle, in the cycle after the trailer of the last packet
+sent has left on ``out_data``, or at once when no packet was sent. PASS,
+FAIL and DONE stay low, and SIGNATURE and COMPLETED keep what the returned
+words gave. The nodes may then hold pending responses, which the tester's next
+pattern set discards with a discard-unload PATTERN, as after any lost
+pattern. An update with ABORT stores none of its fields and never starts a
+run. With no start pending or running it changes nothing but REFUSED, which
+it clears.
+
+While a start is pending or a run is going, an update without an action bit
+that writes exactly the values that PATTERNS, SEED and EXPECTED read back is
+ignored, so polling the status sets no REFUSED. Every other update without
+ABORT is refused whole, with REFUSED set. With no start pending or running,
+an update without START or ABORT that changes a field stores the fields and
+clears REFUSED, and one that changes none is ignored.
+
+Conditions for a defined signature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signature depends only on SEED, PATTERNS, the configuration, the chain
+masks and the cores when these rules hold, and it is not defined otherwise.
+
+* Every observed chain is free of unknown values: the chain masks, loaded by
+  a MASK packet, must block every chain that can capture an X.
+* Every core under test has defined functional inputs. A core behind a
+  wrapper in INWARD mode meets this, and its fabric outputs stay at their
+  safe values during the run.
+* Every enabled node's shift count C covers its longest chain, wrapper
+  segment included. With a shorter C the cells beyond it keep what earlier
+  patterns or functional operation left, and the signature depends on that
+  history.
+* ``rst_n`` leaves the head unconfigured and every chain mask open, and a
+  CONFIG opens every mask as well. A CONFIG and then a MASK that blocks the X
+  chains must therefore be sent on the pads after every ``rst_n`` and before
+  a run. A START with the head unconfigured is refused at the decision.
+
+Resets
+~~~~~~
+
+``rst_n`` ends a run at once. ``fr_lbist`` returns to idle with every field
+and status bit of the LBIST segment at zero, and the head is unconfigured as
+after any ``rst_n``. ``trst_n`` alone leaves a run going and changes no
+``clk`` side state. A START still crossing when ``trst_n`` falls is lost like
+any crossing update, and the top segment's UPD_COUNT tells whether it crossed.
+
 Memory test and repair
 ----------------------
 
@@ -1466,11 +1664,11 @@ Shift-IR and Shift-DR.
      - BYPASS
      - 1 bit, captures 0
 
-The segment network is a chain of six blocks from TDI to TDO, segment 5
+The segment network is a chain of seven blocks from TDI to TDO, segment 6
 nearest TDI and segment 0 nearest TDO. Block ``i`` is segment ``i``'s register,
 present only while the segment is open, followed on the TDO side by
 segment-insertion bit ``i``. After reset every insertion bit is 0 (closed), so
-the chain is 6 bits long. Bits shift towards TDO, and bit 0 of each register
+the chain is 7 bits long. Bits shift towards TDO, and bit 0 of each register
 leaves first.
 
 In Capture-DR every insertion bit captures its own state and every open
@@ -1504,7 +1702,7 @@ queued update every 6 TCK cycles. Counting from the TCK rising edge on which
 the TAP enters Update-DR, when nothing was queued or in flight before it, the
 ``i``-th update of that scan (``i`` from 1) is taken on edge ``6i - 4`` and
 delivered before edge ``6i - 3``. So the ``k`` updates of one scan are all
-delivered within ``6k - 3`` TCK cycles, 33 for all six segments. While TCK is
+delivered within ``6k - 3`` TCK cycles, 39 for all seven segments. While TCK is
 stopped or ``rst_n`` is low, queued updates wait.
 
 Test-Logic-Reset reached through TMS closes every insertion bit and selects
@@ -1577,6 +1775,10 @@ updates are deferred as described above.
      - fuse control and status
      - 64
      - 14
+   * - 6
+     - logic BIST
+     - 176
+     - 114
 
 .. list-table:: Top segment
    :header-rows: 1
@@ -1634,6 +1836,10 @@ updates are deferred as described above.
      - PENDING
      - read
      - host or capture update waiting
+   * - 23, 24
+     - LBIST_BUSY, LBIST_FAIL
+     - read
+     - BUSY and FAIL of the LBIST segment
 
 .. list-table:: Host segment
    :header-rows: 1
@@ -1844,6 +2050,66 @@ non-blank record with a good header and a known position, and up to NUM_MEMS +
 at most ``58 x (NUM_MEMS + 2)``. With the default memory list (L of 244),
 SENSE of 2 and a blank array the bound is 5,138 cycles, about 9.6 us.
 
+.. list-table:: LBIST segment
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - START
+     - action
+     - starts a run at the next quiet point
+   * - 1
+     - ABORT
+     - action
+     - withdraws a pending start or ends a run after the packet being sent
+   * - 17:2
+     - PATTERNS
+     - write
+     - patterns per run, K, 1 to 65,535
+   * - 81:18
+     - SEED
+     - write
+     - PRPG seed, never zero
+   * - 113:82
+     - EXPECTED
+     - write
+     - expected signature
+   * - 114, 115
+     - BUSY, PENDING
+     - read
+     - run granted and not ended, start waiting for the quiet point
+   * - 116, 117, 118
+     - DONE, PASS, FAIL
+     - read
+     - run completed, signature equal to EXPECTED or not
+   * - 119
+     - REFUSED
+     - read
+     - the last update that was not ignored was refused, or the last start
+       was refused at the decision
+   * - 120
+     - ABORTED
+     - read
+     - the last start was withdrawn or its run ended by ABORT
+   * - 121
+     - CAP_FAULT
+     - read
+     - a capture timed out or met a dead domain during the run
+   * - 137:122
+     - COMPLETED
+     - read
+     - capture PATTERNs of the run whose trailer has returned
+   * - 169:138
+     - SIGNATURE
+     - read
+     - current MISR
+
+The write fields reset to zero. The rules for START, ABORT and the other
+updates are given under Logic BIST.
+
 Requests that meet
 ------------------
 
@@ -1898,3 +2164,29 @@ Requests that meet
      - Not allowed; the collar serves MBIST and functional data is undefined.
    * - Fail records of two memories of one group
      - Cannot meet: a group tests one memory per step.
+   * - START while a CONFIG streams on the pads
+     - The CONFIG is taken whole and decided first. If it fails its CRC-16 or
+       a rule, the head is unconfigured and the start is refused at the
+       decision. If it is accepted with a node in compare mode, the start is
+       refused. If it is accepted otherwise, the run uses it.
+   * - START and a FORCE_UNCONFIGURED host update in one scan
+     - The host update is applied first at the quiet point, so the start is
+       refused at the decision.
+   * - START while a capture update is pending
+     - The capture update is applied first, once every handshake has
+       finished, and the run uses the new settings.
+   * - ABORT and the decision of a pending start in the same cycle
+     - The order is free. Either the start is withdrawn, or the run is
+       granted and ends after at most its first packet. ABORTED is set and
+       PASS, FAIL and DONE stay low either way.
+   * - Host or capture update during a run
+     - Waits with PENDING set and is applied at the first quiet point after
+       the run.
+   * - START, or any update other than ABORT that changes a field, while a
+       start is pending or a run is going
+     - Refused whole, REFUSED set. An update without an action bit that
+       writes back the values read is ignored.
+   * - Capture timeout or dead domain during a run
+     - The run goes on, and CAP_FAULT is set in the LBIST segment.
+   * - Pad words offered during a run
+     - They wait with ``in_ready`` low and are taken after the run.

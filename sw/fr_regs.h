@@ -19,7 +19,8 @@
 #define FR_SEG_MBIST 3
 #define FR_SEG_BIRA 4
 #define FR_SEG_FUSE 5
-#define FR_NUM_SEGS 6
+#define FR_SEG_LBIST 6
+#define FR_NUM_SEGS 7
 
 /* segment lengths in bits, with the write fields at the low end */
 #define FR_SEG_TOP_W 32
@@ -34,7 +35,9 @@
 #define FR_SEG_BIRA_WR_W 4
 #define FR_SEG_FUSE_W 64
 #define FR_SEG_FUSE_WR_W 14
-#define FR_SEG_WR_MAX 62
+#define FR_SEG_LBIST_W 176
+#define FR_SEG_LBIST_WR_W 114
+#define FR_SEG_WR_MAX 114
 
 /* top control and status */
 #define FR_TOP_CLEAR 0
@@ -55,6 +58,8 @@
 #define FR_TOP_HOST_RESYNC 20
 #define FR_TOP_REFUSED 21
 #define FR_TOP_PENDING 22
+#define FR_TOP_LBIST_BUSY 23
+#define FR_TOP_LBIST_FAIL 24
 
 /* host */
 #define FR_HOST_CLEAR_COUNTERS 0
@@ -144,5 +149,27 @@
 /* fuse reset values */
 #define FR_FU_PULSE_RESET 20
 #define FR_FU_SENSE_RESET 2
+
+/* logic BIST */
+#define FR_LB_START 0
+#define FR_LB_ABORT 1
+#define FR_LB_PATTERNS_LSB 2
+#define FR_LB_PATTERNS_W 16
+#define FR_LB_SEED_LSB 18
+#define FR_LB_SEED_W 64
+#define FR_LB_EXPECTED_LSB 82
+#define FR_LB_EXPECTED_W 32
+#define FR_LB_BUSY 114
+#define FR_LB_PENDING 115
+#define FR_LB_DONE 116
+#define FR_LB_PASS 117
+#define FR_LB_FAIL 118
+#define FR_LB_REFUSED 119
+#define FR_LB_ABORTED 120
+#define FR_LB_CAP_FAULT 121
+#define FR_LB_COMPLETED_LSB 122
+#define FR_LB_COMPLETED_W 16
+#define FR_LB_SIGNATURE_LSB 138
+#define FR_LB_SIGNATURE_W 32
 
 #endif

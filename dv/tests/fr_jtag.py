@@ -17,7 +17,8 @@ SEG_CAP = 2
 SEG_MBIST = 3
 SEG_BIRA = 4
 SEG_FUSE = 5
-NUM_SEGS = 6
+SEG_LBIST = 6
+NUM_SEGS = 7
 
 # segment index: (register bits, write bits)
 SEGMENTS = {
@@ -27,6 +28,7 @@ SEGMENTS = {
     SEG_MBIST: (96, 62),
     SEG_BIRA: (96, 4),
     SEG_FUSE: (64, 14),
+    SEG_LBIST: (176, 114),
 }
 
 # write fields at clk reset, as (lsb, width, value)
@@ -43,6 +45,7 @@ ACTION_BITS = {
     SEG_MBIST: [0, 5, 26],
     SEG_BIRA: [],
     SEG_FUSE: [0, 1],
+    SEG_LBIST: [0, 1],
 }
 
 
@@ -79,7 +82,7 @@ class FrDevice(JTAGDevice):
     def __init__(self, idcode):
         super().__init__(name="fr_tap", idcode=idcode, ir_len=4)
         self.add_jtag_reg("IDCODE", 32, IR_IDCODE)
-        self.add_jtag_reg("SEGNET", 6, IR_SEGNET)
+        self.add_jtag_reg("SEGNET", NUM_SEGS, IR_SEGNET)
         self.add_jtag_reg("SNAPSHOT", 32, IR_SNAPSHOT)
 
 

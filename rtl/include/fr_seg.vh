@@ -14,7 +14,8 @@ localparam FR_SEG_CAP = 2;
 localparam FR_SEG_MBIST = 3;
 localparam FR_SEG_BIRA = 4;
 localparam FR_SEG_FUSE = 5;
-localparam FR_NUM_SEGS = 6;
+localparam FR_SEG_LBIST = 6;
+localparam FR_NUM_SEGS = 7;
 
 // segment lengths; write fields sit at the low end of each segment
 localparam FR_SEG_TOP_W = 32;
@@ -29,7 +30,9 @@ localparam FR_SEG_BIRA_W = 96;
 localparam FR_SEG_BIRA_WR_W = 4;
 localparam FR_SEG_FUSE_W = 64;
 localparam FR_SEG_FUSE_WR_W = 14;
-localparam FR_SEG_WR_MAX = 62;
+localparam FR_SEG_LBIST_W = 176;
+localparam FR_SEG_LBIST_WR_W = 114;
+localparam FR_SEG_WR_MAX = 114;
 
 // top control and status
 localparam FR_TOP_CLEAR = 0;
@@ -50,6 +53,8 @@ localparam FR_TOP_HOST_UNCONFIGURED = 19;
 localparam FR_TOP_HOST_RESYNC = 20;
 localparam FR_TOP_REFUSED = 21;
 localparam FR_TOP_PENDING = 22;
+localparam FR_TOP_LBIST_BUSY = 23;
+localparam FR_TOP_LBIST_FAIL = 24;
 
 // host
 localparam FR_HOST_CLEAR_COUNTERS = 0;
@@ -139,3 +144,25 @@ localparam FR_FU_FLAGS_W = 16;
 // fuse reset values
 localparam FR_FU_PULSE_RESET = 20;
 localparam FR_FU_SENSE_RESET = 2;
+
+// logic BIST
+localparam FR_LB_START = 0;
+localparam FR_LB_ABORT = 1;
+localparam FR_LB_PATTERNS_LSB = 2;
+localparam FR_LB_PATTERNS_W = 16;
+localparam FR_LB_SEED_LSB = 18;
+localparam FR_LB_SEED_W = 64;
+localparam FR_LB_EXPECTED_LSB = 82;
+localparam FR_LB_EXPECTED_W = 32;
+localparam FR_LB_BUSY = 114;
+localparam FR_LB_PENDING = 115;
+localparam FR_LB_DONE = 116;
+localparam FR_LB_PASS = 117;
+localparam FR_LB_FAIL = 118;
+localparam FR_LB_REFUSED = 119;
+localparam FR_LB_ABORTED = 120;
+localparam FR_LB_CAP_FAULT = 121;
+localparam FR_LB_COMPLETED_LSB = 122;
+localparam FR_LB_COMPLETED_W = 16;
+localparam FR_LB_SIGNATURE_LSB = 138;
+localparam FR_LB_SIGNATURE_W = 32;
