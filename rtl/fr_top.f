@@ -17,6 +17,7 @@ rtl/scan/fr_node_ring.v
 rtl/scan/fr_dcmp.v
 rtl/scan/fr_cmpt.v
 rtl/scan/fr_cap.v
+rtl/scan/fr_lbist.v
 rtl/scan/fr_wrap_cell.v
 rtl/scan/fr_wrap.v
 rtl/mem/fr_mbist.v

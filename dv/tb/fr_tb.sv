@@ -31,7 +31,9 @@ module fr_tb #(
     output wire                    sts_mbist_busy,
     output wire                    sts_mbist_fail,
     output wire                    sts_scan_fail,
-    output wire                    sts_cap_fault
+    output wire                    sts_cap_fault,
+    output wire                    sts_lbist_busy,
+    output wire                    sts_lbist_fail
 );
 
   wire [     NUM_NODES-1:0] core_shift;
@@ -90,7 +92,9 @@ module fr_tb #(
           .sts_mbist_busy (sts_mbist_busy),
           .sts_mbist_fail (sts_mbist_fail),
           .sts_scan_fail  (sts_scan_fail),
-          .sts_cap_fault  (sts_cap_fault)
+          .sts_cap_fault  (sts_cap_fault),
+          .sts_lbist_busy (sts_lbist_busy),
+          .sts_lbist_fail (sts_lbist_fail)
       );
     end else begin : g_top
       fr_top #(
@@ -133,7 +137,9 @@ module fr_tb #(
           .sts_mbist_busy (sts_mbist_busy),
           .sts_mbist_fail (sts_mbist_fail),
           .sts_scan_fail  (sts_scan_fail),
-          .sts_cap_fault  (sts_cap_fault)
+          .sts_cap_fault  (sts_cap_fault),
+          .sts_lbist_busy (sts_lbist_busy),
+          .sts_lbist_fail (sts_lbist_fail)
       );
     end
   endgenerate

@@ -51,7 +51,9 @@ module fr_wrap_tb #(
     output wire                    sts_mbist_busy,
     output wire                    sts_mbist_fail,
     output wire                    sts_scan_fail,
-    output wire                    sts_cap_fault
+    output wire                    sts_cap_fault,
+    output wire                    sts_lbist_busy,
+    output wire                    sts_lbist_fail
 );
 
   localparam WIRES = A_TO_B + B_TO_A;
@@ -120,7 +122,9 @@ module fr_wrap_tb #(
       .sts_mbist_busy (sts_mbist_busy),
       .sts_mbist_fail (sts_mbist_fail),
       .sts_scan_fail  (sts_scan_fail),
-      .sts_cap_fault  (sts_cap_fault)
+      .sts_cap_fault  (sts_cap_fault),
+      .sts_lbist_busy (sts_lbist_busy),
+      .sts_lbist_fail (sts_lbist_fail)
   );
 
   // clk cycles since time 0, shared by the logs below and the monitors

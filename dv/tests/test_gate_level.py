@@ -26,7 +26,7 @@ SYNTH_ARGS = ["-G", f"NUM_NODES={NUM_NODES}", "-G", f"NUM_MEMS={len(SMALL_MEM_LI
 CONTROL_OUTPUTS = [
     "in_ready", "out_valid", "scan_en", "core_shift", "cap_req", "cap_pulses", "otp_addr", "otp_bit",
     "otp_prog", "otp_sense", "tdo_en", "sts_repair_done", "sts_mbist_busy", "sts_mbist_fail", "sts_scan_fail",
-    "sts_cap_fault",
+    "sts_cap_fault", "sts_lbist_busy", "sts_lbist_fail",
 ]
 
 # values while both resets are asserted (interface specification, Clocks and resets)

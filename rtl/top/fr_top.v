@@ -37,7 +37,9 @@ module fr_top (
     sts_mbist_busy,
     sts_mbist_fail,
     sts_scan_fail,
-    sts_cap_fault
+    sts_cap_fault,
+    sts_lbist_busy,
+    sts_lbist_fail
 );
 
 `include "fr_pkt.vh"
@@ -126,6 +128,8 @@ module fr_top (
   output wire sts_mbist_fail;
   output wire sts_scan_fail;
   output wire sts_cap_fault;
+  output wire sts_lbist_busy;
+  output wire sts_lbist_fail;
 
   // ring
   wire [NUM_NODES:0] ring_valid;
@@ -145,6 +149,22 @@ module fr_top (
   wire host_quiet;
   wire host_unconfigured;
   wire host_resync;
+  wire cap_hs_idle;
+
+  // logic BIST source at the head and signature at the tail
+  wire lb_pending;
+  wire lb_quiet;
+  wire lb_geo_ok;
+  wire [FR_HDR_LEN_W-1:0] lb_pattern_len;
+  wire [FR_HDR_LEN_W-1:0] lb_flush_len;
+  wire lb_active;
+  wire lb_valid;
+  wire [FR_WORD_W-1:0] lb_data;
+  wire lb_pop;
+  wire out_sop;
+  wire out_eop;
+  wire lbist_busy;
+  wire lbist_fail;
 
   // segment network
   wire [FR_NUM_SEGS-1:0] tap_wr_valid;
@@ -156,6 +176,7 @@ module fr_top (
   wire [FR_SEG_MBIST_W-1:0] seg_mbist_rd;
   wire [FR_SEG_BIRA_W-1:0] seg_bira_rd;
   wire [FR_SEG_FUSE_W-1:0] seg_fuse_rd;
+  wire [FR_SEG_LBIST_W-1:0] seg_lbist_rd;
 
   // MBIST broadcast
   wire mb_test;
@@ -234,6 +255,8 @@ module fr_top (
       .in_data          (in_data),
       .out_valid        (out_valid),
       .out_data         (out_data),
+      .out_sop          (out_sop),
+      .out_eop          (out_eop),
       .rh_valid         (ring_valid[0]),
       .rh_sop           (ring_sop[0]),
       .rh_eop           (ring_eop[0]),
@@ -248,7 +271,17 @@ module fr_top (
       .cap_done         (cap_done),
       .cap_fault        (cap_fault_event),
       .cap_upd_pending  (cap_upd_pending),
+      .cap_hs_idle      (cap_hs_idle),
       .host_quiet       (host_quiet),
+      .lb_pending       (lb_pending),
+      .lb_quiet         (lb_quiet),
+      .lb_geo_ok        (lb_geo_ok),
+      .lb_pattern_len   (lb_pattern_len),
+      .lb_flush_len     (lb_flush_len),
+      .lb_active        (lb_active),
+      .lb_valid         (lb_valid),
+      .lb_data          (lb_data),
+      .lb_pop           (lb_pop),
       .tap_wr_host      (tap_wr_valid[FR_SEG_HOST]),
       .tap_wr_host_data (tap_wr_data[FR_SEG_HOST_WR_W-1:0]),
       .seg_host_rd      (seg_host_rd),
@@ -301,7 +334,32 @@ module fr_top (
       .seg_cap_rd     (seg_cap_rd),
       .cap_upd_pending(cap_upd_pending),
       .host_quiet     (host_quiet),
+      .cap_hs_idle    (cap_hs_idle),
       .cap_fault_any  (cap_fault_any)
+  );
+
+  fr_lbist u_lbist (
+      .clk              (clk),
+      .rst_n            (clk_rst_n),
+      .tap_wr_lbist     (tap_wr_valid[FR_SEG_LBIST]),
+      .tap_wr_lbist_data(tap_wr_data[FR_SEG_LBIST_WR_W-1:0]),
+      .seg_lbist_rd     (seg_lbist_rd),
+      .lb_pending       (lb_pending),
+      .lb_quiet         (lb_quiet),
+      .lb_geo_ok        (lb_geo_ok),
+      .lb_pattern_len   (lb_pattern_len),
+      .lb_flush_len     (lb_flush_len),
+      .lb_active        (lb_active),
+      .lb_valid         (lb_valid),
+      .lb_data          (lb_data),
+      .lb_pop           (lb_pop),
+      .ret_valid        (out_valid),
+      .ret_data         (out_data),
+      .ret_sop          (out_sop),
+      .ret_eop          (out_eop),
+      .cap_fault        (cap_fault_event),
+      .lbist_busy       (lbist_busy),
+      .lbist_fail       (lbist_fail)
   );
 
   // memory test and repair
@@ -498,7 +556,8 @@ module fr_top (
       .seg_cap_rd   (seg_cap_rd),
       .seg_mbist_rd (seg_mbist_rd),
       .seg_bira_rd  (seg_bira_rd),
-      .seg_fuse_rd  (seg_fuse_rd)
+      .seg_fuse_rd  (seg_fuse_rd),
+      .seg_lbist_rd (seg_lbist_rd)
   );
 
   // status aggregation
@@ -510,7 +569,9 @@ module fr_top (
   wire scan_fail_any = |node_fail;
 
   assign seg_top_rd = {
-    {(FR_SEG_TOP_W - FR_TOP_PENDING - 1) {1'b0}},
+    {(FR_SEG_TOP_W - FR_TOP_LBIST_FAIL - 1) {1'b0}},
+    lbist_fail,
+    lbist_busy,
     seg_host_rd[FR_HOST_PENDING] | seg_cap_rd[FR_CAP_PENDING],
     seg_mbist_rd[FR_MB_REFUSED] | seg_fuse_rd[FR_FU_REFUSED],
     host_resync,
@@ -536,5 +597,7 @@ module fr_top (
   assign sts_mbist_fail = mbist_fail;
   assign sts_scan_fail = scan_fail_any;
   assign sts_cap_fault = cap_fault_any;
+  assign sts_lbist_busy = lbist_busy;
+  assign sts_lbist_fail = lbist_fail;
 
 endmodule
