@@ -17,6 +17,8 @@
     plant_stuck_term(core, chain, cell, value)
                                    the AND term of one cell's capture function stuck at value, as the core
                                    models' stuck controls do
+    first_failing_pattern(good, faulty, seed, limit)
+                                   smallest K whose signature differs between two models
 """
 import copy
 from dataclasses import dataclass, field
@@ -223,3 +225,11 @@ def plant_stuck_term(core, chain, cell, value):
         core.__class__ = StuckWrappedCore if isinstance(core, WrappedCore) else StuckCore
     core.stuck = None if value is None else (chain, cell, value & 1)
     return core
+
+
+def first_failing_pattern(good, faulty, seed, limit):
+    """Smallest K up to limit whose run signature differs between the two models, or None."""
+    for patterns in range(1, limit + 1):
+        if expected_signature(good, seed, patterns) != expected_signature(faulty, seed, patterns):
+            return patterns
+    return None

@@ -24,6 +24,12 @@ module fr_wcore_model #(
   reg [5:0] defect_chain = 6'd0;
   reg [7:0] defect_position = 8'd0;
 
+  // planted capture-function fault, set by the tests: the AND term of one cell is stuck at stuck_value
+  reg stuck = 1'b0;
+  reg [5:0] stuck_chain = 6'd0;
+  reg [7:0] stuck_position = 8'd0;
+  reg stuck_value = 1'b0;
+
   reg [CHAIN_LEN-1:0] cells[0:CHAINS-1];
   reg [CHAIN_LEN-1:0] next_cells[0:CHAINS-1];
 
@@ -67,9 +73,10 @@ module fr_wcore_model #(
   endfunction
 
   function automatic bit captured(input integer chain, input integer position);
-    captured = cells[chain][position]
-        ^ cells[(chain+1)%CHAINS][(position+1)%CHAIN_LEN]
-        ^ (cells[(chain+5)%CHAINS][(position+3)%CHAIN_LEN] & cells[(chain+17)%CHAINS][position])
+    bit term;
+    term = cells[(chain+5)%CHAINS][(position+3)%CHAIN_LEN] & cells[(chain+17)%CHAINS][position];
+    if (stuck && chain == stuck_chain && position == stuck_position) term = stuck_value;
+    captured = cells[chain][position] ^ cells[(chain+1)%CHAINS][(position+1)%CHAIN_LEN] ^ term
         ^ capture_constant(chain, position);
   endfunction
 

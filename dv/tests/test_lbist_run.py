@@ -2,15 +2,20 @@
 import copy
 import random
 
+import cocotb
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
+from fr_jtag import SEG_LBIST, FrJtag, field
+from fr_pads import ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
 from fr_scan_stimulus import x_free_masks
 from model.fr_lbist_model import (
-    MISR_DEGREES, MISR_FEEDBACK, PRPG_DEGREES, Prpg, expected_signature, misr, misr_step, plant_stuck_term,
-    prpg_bits, prpg_words, refusal, run, run_headers, run_packets)
+    MISR_DEGREES, MISR_FEEDBACK, PRPG_DEGREES, Prpg, expected_signature, first_failing_pattern, misr, misr_step,
+    plant_stuck_term, prpg_bits, prpg_words, refusal, run, run_headers, run_packets)
 from model.fr_scan_model import (
-    CHAIN_MASK, CHAINS, FLAG_CAPTURE, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, LAG, PATTERN, ST_COMMIT, Core,
-    Geometry, ModelError, ScanModel, compare, crc16, decode_header, disabled, normal)
+    CHAIN_MASK, CHAINS, FLAG_CAPTURE, FLAG_DISCARD, FLAG_UNLOAD_ONLY, FLUSH, INWARD, LAG, PATTERN, SAFE, ST_COMMIT,
+    Core, Geometry, ModelError, ScanModel, compare, crc16, decode_header, disabled, normal)
+from test_wrap_top import CORE_A, CORE_B, CORE_C, WRAPPED_SHIFTS, WrapBench, for_wrapped, with_d, wrap_parameters
 
 
 # model alone
@@ -139,3 +144,368 @@ def test_lbist_model_stuck_term():
         assert differ == ([] if term == value else [(10, 5)])
     plant_stuck_term(faulty, 10, 5, None)
     assert faulty.stuck is None
+
+
+# top level
+
+LBIST_START = 1 << 0
+LBIST_ABORT = 1 << 1
+PATTERNS_FIELD = (2, 16)
+SEED_FIELD = (18, 64)
+EXPECTED_FIELD = (82, 32)
+STATUS_BITS = ("BUSY", "PENDING", "DONE", "PASS", "FAIL", "REFUSED", "ABORTED", "CAP_FAULT")
+STATUS_FIRST = 114
+COMPLETED_FIELD = (122, 16)
+SIGNATURE_FIELD = (138, 32)
+
+
+def lbist_write(patterns, seed, expected, action=LBIST_START):
+    return (action | (patterns & 0xFFFF) << PATTERNS_FIELD[0] | (seed & ((1 << 64) - 1)) << SEED_FIELD[0]
+            | (expected & 0xFFFF_FFFF) << EXPECTED_FIELD[0])
+
+
+def lbist_view(value):
+    view = {name: value >> (STATUS_FIRST + i) & 1 for i, name in enumerate(STATUS_BITS)}
+    view["COMPLETED"] = field(value, *COMPLETED_FIELD)
+    view["SIGNATURE"] = field(value, *SIGNATURE_FIELD)
+    return view
+
+
+def lbist_configs(rng, num_nodes, widths, enabled, warmup=range(0, 4), shifts=range(16, 19)):
+    """Normal-mode CONFIG words: nodes in enabled take widths in order, the others are bypassed."""
+    configs = [disabled()] * num_nodes
+    for node, width in zip(enabled, widths):
+        code = rng.randint(0, min(3, width.bit_length() - 1))
+        configs[node] = normal(width, rng.choice(list(shifts)), rng.choice(list(warmup)), outputs_code=code)
+    return configs
+
+
+def lbist_masks(model, rng, extra=0):
+    """Masks that block the X chains of every enabled core, and extra further chains of each at random."""
+    masks = []
+    for mask in x_free_masks(model):
+        for chain in rng.sample(range(CHAINS), extra):
+            mask &= ~(1 << chain)
+        masks.append(mask)
+    return masks
+
+
+class LbistRuns:
+    """LBIST runs from the TAP on a ScanBench, each checked against the LBIST model."""
+
+    async def start(self):
+        for n in range(self.num_nodes):
+            self.core(n).stuck.value = 0
+        await super().start()
+        self.jtag = FrJtag(self.dut)
+        await self.jtag.trst()
+
+    async def configure(self, configs, rng, extra_masked=0):
+        self.submit(self.model.config_packet(configs))
+        self.submit(self.model.mask_packet(lbist_masks(self.model, rng, extra_masked)))
+        await self.quiet()
+
+    def plant(self, node, chain, cell, value):
+        """Stick one AND term of a core's capture function in the design and the model; None clears it."""
+        core = self.core(node)
+        core.stuck_chain.value = chain
+        core.stuck_position.value = cell
+        core.stuck_value.value = value or 0
+        core.stuck.value = 0 if value is None else 1
+        plant_stuck_term(self.model.cores[node], chain, cell, value)
+
+    def run_timeout(self, outcome):
+        """A bound in clk cycles: every word paced at one frame per 4 cycles, and 120 cycles per packet."""
+        geometry = self.model.geometry
+        frames = sum(geometry.frames if (r.words[0] >> 28) == PATTERN else LAG for r in outcome.returned)
+        return 4 * frames * geometry.ring_frame_words + 120 * len(outcome.returned) + 4000
+
+    async def lbist(self, seed, patterns, expected=None, span=None):
+        """One run: START with EXPECTED (the model's signature unless given), the returned packets compared with
+        the model on the pads, then the segment read back. span, a list, gets the cycles from the first
+        returned header to the last returned trailer."""
+        outcome = run(self.model, seed, patterns)
+        assert outcome.unknown == 0, f"signature bits {outcome.unknown:08x} would depend on unknown responses"
+        if expected is None:
+            expected = outcome.signature
+        offset = sum(len(p.words) for p in self.expected)
+        self.expected += outcome.returned
+        watch = cocotb.start_soon(self.out_span(offset, len(outcome.words))) if span is not None else None
+        await self.jtag.write_seg(SEG_LBIST, lbist_write(patterns, seed, expected), settle=0)
+        await self.wait_returned(self.run_timeout(outcome))
+        if watch is not None:
+            span.append(await watch)
+        value = await self.jtag.read_seg(SEG_LBIST)
+        view = lbist_view(value)
+        want = dict.fromkeys(STATUS_BITS, 0)
+        want.update(DONE=1, PASS=int(expected == outcome.signature), FAIL=int(expected != outcome.signature),
+                    COMPLETED=patterns, SIGNATURE=outcome.signature)
+        problems = [f"{name} {view[name]:#x}, model {want[name]:#x}" for name in want if view[name] != want[name]]
+        written = [field(value, *f) for f in (PATTERNS_FIELD, SEED_FIELD, EXPECTED_FIELD)]
+        if written != [patterns, seed, expected]:
+            problems.append(f"PATTERNS, SEED, EXPECTED read {written}")
+        pins = (to_int(self.dut.sts_lbist_busy), to_int(self.dut.sts_lbist_fail))
+        if pins != (0, want["FAIL"]):
+            problems.append(f"sts_lbist_busy, sts_lbist_fail {pins}, expected (0, {want['FAIL']})")
+        problems += self.check_pad_packets(offset, outcome)
+        assert not problems, f"LBIST run of {patterns} patterns, seed {seed:016x}:\n  " + "\n  ".join(problems)
+        return outcome, view
+
+    def check_pad_packets(self, offset, outcome):
+        """The returned packets as they left on out_data: generated headers with a zero CRC-8 field, trailers
+        with COMMIT and a CRC-16 rebuilt over what was returned."""
+        problems = []
+        seen = self.out[offset:offset + len(outcome.words)]
+        headers = run_headers(self.model.geometry, len(outcome.returned) - 2)
+        for (opcode, flags, length), returned in zip(headers, outcome.returned):
+            words, seen = seen[:len(returned.words)], seen[len(returned.words):]
+            head = opcode << 28 | flags << 24 | length << 8
+            if len(words) != length + 2 or words[0] != head:
+                problems.append(f"packet {head:08x} returned as {len(words)} words, header "
+                                + (f"{words[0]:08x}" if words else "none"))
+            elif words[-1] >> 16 != ST_COMMIT or words[-1] & 0xFFFF != crc16(words[:-1]):
+                problems.append(f"packet {head:08x}: trailer {words[-1]:08x}, CRC-16 {crc16(words[:-1]):04x}")
+        return problems
+
+    async def out_span(self, offset, count):
+        """Cycles from returned word offset to word offset + count - 1, watched at every clk edge."""
+        pads = self.pads
+        first = self._rx_base + offset
+        last = first + count - 1
+        start = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            received = int(pads.rx_count.value)
+            if start is None and received > first:
+                start = int(pads.cycle.value)
+            if received > last:
+                return int(pads.cycle.value) - start
+
+
+class LbistBench(LbistRuns, ScanBench):
+    pass
+
+
+class LbistWrapBench(LbistRuns, WrapBench):
+    pass
+
+
+@cocotb.test()
+async def test_lbist_geometries(dut):
+    """Runs with random geometry and seeds: frames under 32 bits, repacked and paced; one node of width 1;
+    frames over 128 bits with I above 8 and long warm-ups; mid-size frames with extra chains masked. Every
+    signature equals the model's, and a wrong EXPECTED gives FAIL with the same signature."""
+    bench = LbistBench(dut, seed=11)
+    await bench.start()
+    rng = random.Random(11)
+    nodes = bench.num_nodes
+    cases = [
+        ("narrow", [rng.randint(9, 14), rng.randint(1, 8), rng.randint(1, 8)], [1, 6, 13], range(0, 4),
+         rng.randint(1, 6), 0),
+        ("width 1", [1], [nodes - 1], [3], 2, 0),
+        ("wide", [rng.randint(9, 16) for _ in range(11)], sorted(rng.sample(range(nodes), 11)), range(0, 16),
+         rng.randint(20, 30), 0),
+        ("mid", [rng.randint(1, 16) for _ in range(6)], sorted(rng.sample(range(nodes), 6)), range(0, 8),
+         rng.randint(8, 14), 6),
+        ("one pattern", [rng.randint(9, 16) for _ in range(4)], [0, 2, 3, 9], range(0, 4), 1, 0),
+    ]
+    for name, widths, enabled, warmup, patterns, extra in cases:
+        configs = lbist_configs(rng, nodes, widths, enabled, warmup)
+        await bench.configure(configs, rng, extra)
+        geometry = bench.model.geometry
+        seed = rng.getrandbits(64)
+        outcome, _ = await bench.lbist(seed, patterns)
+        dut._log.info(f"{name}: F {geometry.frame}, N {geometry.frames}, K {patterns}, seed {seed:016x}, "
+                      f"signature {outcome.signature:08x} over {outcome.payload_words} words")
+        if name in ("narrow", "one pattern"):
+            wrong = outcome.signature ^ 1 << rng.randrange(32)
+            await bench.lbist(seed, patterns, expected=wrong)
+        bench.check_cores()
+    bench.check_timing()
+
+
+def pick_fault(model, seed, rng, limit, nodes, earliest=3):
+    """A stuck-at-0 AND term on an observed chain of one of nodes whose first failing run is between earliest
+    and limit patterns; returns (node, chain, cell, first)."""
+    for _ in range(200):
+        node = rng.choice(nodes)
+        mask = model.nodes[node].mask
+        chain = rng.choice([c for c in range(CHAINS) if mask >> c & 1])
+        cell = rng.randrange(model.chain_len)
+        faulty = copy.deepcopy(model)
+        plant_stuck_term(faulty.cores[node], chain, cell, 0)
+        first = first_failing_pattern(model, faulty, seed, limit)
+        if first is not None and first >= earliest:
+            return node, chain, cell, first
+    raise AssertionError("no fault found whose first failing pattern is in range")
+
+
+@cocotb.test()
+async def test_lbist_fault_search(dut):
+    """A stuck AND term in one core's capture function: the failing signature is the model's, and runs with
+    smaller K, judged by PASS and FAIL alone, find the first failing pattern that the model gives."""
+    bench = LbistBench(dut, seed=12)
+    await bench.start()
+    rng = random.Random(12)
+    enabled = [2, 5, 11]
+    configs = lbist_configs(rng, bench.num_nodes, [rng.randint(4, 12) for _ in enabled], enabled)
+    await bench.configure(configs, rng)
+    model = bench.model
+    seed = rng.getrandbits(64)
+    limit = 12
+    node, chain, cell, first = pick_fault(model, seed, rng, limit, enabled)
+    good = copy.deepcopy(model)
+    bench.plant(node, chain, cell, 0)
+    for patterns in range(first, limit + 1):
+        assert first_failing_pattern(good, model, seed, patterns) == first
+    dut._log.info(f"core {node}: AND term of chain {chain} cell {cell} stuck at 0, first failing pattern {first}")
+
+    low, high = 1, limit
+    outcome, view = await bench.lbist(seed, limit, expected=expected_signature(good, seed, limit))
+    assert view["FAIL"] and outcome.signature != expected_signature(good, seed, limit)
+    tried = [limit]
+    while low < high:
+        middle = (low + high) // 2
+        _, view = await bench.lbist(seed, middle, expected=expected_signature(good, seed, middle))
+        tried.append(middle)
+        if view["FAIL"]:
+            high = middle
+        else:
+            low = middle + 1
+    dut._log.info(f"runs of K {tried}: first failing pattern {low}")
+    assert low == first, f"search found pattern {low}, model {first}"
+    bench.plant(node, chain, cell, None)
+    await bench.lbist(seed, limit, expected=expected_signature(good, seed, limit))
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_lbist_history(dut):
+    """Two runs with one seed after different earlier tester traffic (other chain contents, pending responses,
+    another geometry in between) give the same signature, with C covering the chains."""
+    bench = LbistBench(dut, seed=13)
+    await bench.start()
+    rng = random.Random(13)
+    model = bench.model
+    enabled = sorted(rng.sample(range(bench.num_nodes), 5))
+    configs = lbist_configs(rng, bench.num_nodes, [rng.randint(1, 16) for _ in enabled], enabled)
+    await bench.configure(configs, rng)
+    masks = [model.nodes[n].mask for n in model.geometry.enabled]
+    seed = rng.getrandbits(64)
+    patterns = 6
+    signatures = []
+    for traffic in range(2):
+        if traffic == 0:
+            for _ in range(3):
+                bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+        else:
+            other = lbist_configs(rng, bench.num_nodes, [rng.randint(1, 16) for _ in range(3)], [0, 7, 15],
+                                  shifts=range(4, 12))
+            bench.submit(model.config_packet(other))
+            bench.submit(model.mask_packet(x_free_masks(model)))
+            bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+            bench.submit(model.config_packet(configs))
+            bench.submit(model.mask_packet(masks))
+            bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+            bench.submit(model.random_pattern(rng, 0))
+        await bench.quiet()
+        bench.check_cores()
+        outcome, view = await bench.lbist(seed, patterns)
+        signatures.append(view["SIGNATURE"])
+    dut._log.info(f"signatures after two histories: {[f'{s:08x}' for s in signatures]}")
+    assert signatures[0] == signatures[1]
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_lbist_span(dut):
+    """A run takes as long on out_data, from its first returned header to its last returned trailer, as the
+    same packets with good CRCs sent from pads that never gap; for a paced frame and one over 128 bits."""
+    bench = LbistBench(dut, seed=14)
+    await bench.start()
+    rng = random.Random(14)
+    nodes = bench.num_nodes
+    cases = [("paced", [rng.randint(9, 16), rng.randint(1, 16), rng.randint(1, 16)], [0, 4, 8], 5),
+             ("wide", [rng.randint(12, 16) for _ in range(10)], list(range(3, 13)), 4)]
+    for name, widths, enabled, patterns in cases:
+        configs = lbist_configs(rng, nodes, widths, enabled)
+        await bench.configure(configs, rng)
+        seed = rng.getrandbits(64)
+        spans = []
+        outcome, _ = await bench.lbist(seed, patterns, span=spans)
+        await bench.quiet()
+        pads = run_packets(bench.model.geometry, seed, patterns, good_crc=True)
+        offset = sum(len(p.words) for p in bench.expected)
+        watch = cocotb.start_soon(bench.out_span(offset, sum(len(p) for p in pads)))
+        for words in pads:
+            bench.submit(words)
+        await bench.wait_returned(bench.run_timeout(outcome))
+        spans.append(await watch)
+        await bench.quiet()
+        dut._log.info(f"{name}: F {bench.model.geometry.frame}, K {patterns}, span of the run {spans[0]} cycles, "
+                      f"from the pads {spans[1]}")
+        assert spans[0] == spans[1], f"{name}: run {spans[0]} cycles on out_data, pad stream {spans[1]}"
+    bench.check_cores()
+    bench.check_timing()
+
+
+@cocotb.test()
+async def test_lbist_inward(dut):
+    """Wrapped cores A, B and C in INWARD mode and a plain core under LBIST: signatures as the model gives,
+    a stuck AND term in core A fails as predicted, and every fabric output of the wrapped cores stays at its
+    safe value in every cycle."""
+    bench = LbistWrapBench(dut, seed=15)
+    await bench.start()
+    rng = random.Random(15)
+    model = bench.model
+    configs = with_d([normal(5, 17, warmup=1, outputs_code=2, mode=INWARD),
+                      normal(12, WRAPPED_SHIFTS, warmup=3, outputs_code=3, mode=INWARD),
+                      normal(7, WRAPPED_SHIFTS + 1, warmup=0, outputs_code=1, mode=INWARD),
+                      normal(4, 16, warmup=2)], disabled(SAFE))
+    await bench.configure(configs, rng)
+    bench.check_modes()
+    for patterns in (rng.randint(4, 10), rng.randint(1, 3)):
+        outcome, _ = await bench.lbist(rng.getrandbits(64), patterns)
+        dut._log.info(f"INWARD run of {patterns} patterns: signature {outcome.signature:08x}")
+    good = copy.deepcopy(model)
+    seed = rng.getrandbits(64)
+    mask = model.nodes[CORE_A].mask
+    bench.plant(CORE_A, rng.choice([c for c in range(CHAINS) if mask >> c & 1]), rng.randrange(16), 1)
+    outcome, view = await bench.lbist(seed, 6, expected=expected_signature(good, seed, 6))
+    assert view["FAIL"], "the stuck term in core A was not seen in 6 patterns"
+    bench.plant(CORE_A, 0, 0, None)
+    bench.check_cores()
+    bench.check_timing()
+    seen = bench.check_wrappers(for_wrapped({CORE_A: [INWARD], CORE_B: [INWARD], CORE_C: [INWARD]}))
+    dut._log.info(f"monitored cycles: {seen}")
+
+
+# cocotb tests that fail on the current design, with the reason
+KNOWN_FAILURES = {}
+WRAP_TESTS = ("test_lbist_inward",)
+# the build of the wrapper top tests
+WRAP_SOURCES = ("dv/models/fr_wcore_model.sv", "dv/models/fr_wrap_monitor.sv", "dv/tb/fr_wrap_tb.sv")
+
+
+def test_lbist_run_top():
+    run_cocotb("test_lbist_run", "tb_n16", num_nodes=16,
+               testcase=cocotb_tests(globals(), leave_out=tuple(KNOWN_FAILURES) + WRAP_TESTS))
+
+
+def test_lbist_run_wrapped():
+    run_cocotb("test_lbist_run", "tb_wrap", num_nodes=4, toplevel="fr_wrap_tb", sources=WRAP_SOURCES,
+               parameters=wrap_parameters(), testcase=[case for case in WRAP_TESTS if case not in KNOWN_FAILURES])
+
+
+if KNOWN_FAILURES:
+    @pytest.mark.parametrize("case", [
+        pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason))
+        for case, reason in KNOWN_FAILURES.items()])
+    def test_lbist_run_known(case):
+        if case in WRAP_TESTS:
+            run_known_failure("test_lbist_run", "tb_wrap", case, num_nodes=4, toplevel="fr_wrap_tb",
+                              sources=WRAP_SOURCES, parameters=wrap_parameters())
+        else:
+            run_known_failure("test_lbist_run", "tb_n16", case, num_nodes=16)
