@@ -212,9 +212,11 @@ proofs, mutants and figures given above. Four targets are missed, each at its be
 The collar meets its limit at 638 cells. On the release revision `fr_coll` was laid out again (the
 RTL of the other units had not changed since their layout). On the release revision `make
 regression` passed, all 26 items in 34.4 minutes with four jobs on a shared machine, the gate-level
-tests included, and CI passed with two jobs in 86.4 minutes (5,183 s). The tag `v1.0` is a commit on
-the release revision that adds only these figures to its README. The known issues that remain at
-release are listed below, with those of the later work.
+tests included, and CI passed with two jobs in 86.4 minutes (5,183 s). Release 1.0 is commit
+`f3749f6` of main, the revision that the layout table and the two-job CI run above name. The README
+figures of release 1.0 (this section and the rows that name the release revision) were added in later
+commits on main that change no code. The known issues that remain at release are listed below, with
+those of the later work.
 
 ## Known issues
 
