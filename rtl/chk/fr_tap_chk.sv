@@ -1,28 +1,29 @@
 // TAP controller, update crossing and status view checks
 module fr_tap_chk #(
-    parameter SNAP_W = 416,
+    parameter NUM_SEGS = 7,
+    parameter SNAP_W = 592,
     parameter [SNAP_W-1:0] SNAP_RESET = '0,
     parameter FIRST_SNAPSHOT_EDGE = 9
 ) (
-    input logic              tck,
-    input logic              trst_n,
-    input logic              tms,
-    input logic [      15:0] tap_state_q,
-    input logic              tap_reset_state,
-    input logic              tap_shift_state,
-    input logic              tdo_en,
-    input logic              tck_rst_n,
-    input logic              upd_req,
-    input logic              upd_valid,
-    input logic              upd_ready,
-    input logic [       5:0] upd_pending,
-    input logic              upd_src_rst_n,
-    input logic              clk,
-    input logic              rst_n,
-    input logic [       5:0] tap_wr_valid,
-    input logic [SNAP_W-1:0] snapshot,
-    input logic [SNAP_W-1:0] snapshot_copy,
-    input logic              snapshot_valid
+    input logic                tck,
+    input logic                trst_n,
+    input logic                tms,
+    input logic [        15:0] tap_state_q,
+    input logic                tap_reset_state,
+    input logic                tap_shift_state,
+    input logic                tdo_en,
+    input logic                tck_rst_n,
+    input logic                upd_req,
+    input logic                upd_valid,
+    input logic                upd_ready,
+    input logic [NUM_SEGS-1:0] upd_pending,
+    input logic                upd_src_rst_n,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [NUM_SEGS-1:0] tap_wr_valid,
+    input logic [  SNAP_W-1:0] snapshot,
+    input logic [  SNAP_W-1:0] snapshot_copy,
+    input logic                snapshot_valid
 );
 
   // Assertions on the TAP state start once it has been in Test-Logic-Reset,
@@ -137,6 +138,7 @@ module fr_tap_chk #(
 endmodule
 
 bind fr_tap fr_tap_chk #(
+    .NUM_SEGS  (FR_NUM_SEGS),
     .SNAP_W    (SNAP_W),
     .SNAP_RESET(SNAP_RESET)
 ) u_chk (

@@ -21,7 +21,8 @@ module fr_tap (
     seg_cap_rd,
     seg_mbist_rd,
     seg_bira_rd,
-    seg_fuse_rd
+    seg_fuse_rd,
+    seg_lbist_rd
 );
 
   `include "fr_seg.vh"
@@ -48,11 +49,12 @@ module fr_tap (
   input wire [FR_SEG_MBIST_W-1:0] seg_mbist_rd;
   input wire [FR_SEG_BIRA_W-1:0] seg_bira_rd;
   input wire [FR_SEG_FUSE_W-1:0] seg_fuse_rd;
+  input wire [FR_SEG_LBIST_W-1:0] seg_lbist_rd;
 
   localparam SEG_ID_W = 3;
   localparam UPD_W = SEG_ID_W + FR_SEG_WR_MAX;
   localparam SNAP_W = FR_SEG_TOP_W + FR_SEG_HOST_W + FR_SEG_CAP_W + FR_SEG_MBIST_W +
-      FR_SEG_BIRA_W + FR_SEG_FUSE_W;
+      FR_SEG_BIRA_W + FR_SEG_FUSE_W + FR_SEG_LBIST_W;
   localparam DR_W = 32;
 
   // read view offsets, segment 0 at bit 0
@@ -99,7 +101,7 @@ module fr_tap (
     end
   endfunction
 
-  // MBIST and BIRA views read 0 in reset
+  // MBIST, BIRA and LBIST views read 0 in reset
   localparam [SNAP_W-1:0] TOP_RESET = reset_view(FR_SEG_TOP);
   localparam [SNAP_W-1:0] HOST_RESET = reset_view(FR_SEG_HOST);
   localparam [SNAP_W-1:0] CAP_RESET = reset_view(FR_SEG_CAP);
@@ -316,7 +318,7 @@ module fr_tap (
 
   // read views to the TCK side, refreshed continuously
   assign snapshot_src = {
-    seg_fuse_rd, seg_bira_rd, seg_mbist_rd, seg_cap_rd, seg_host_rd, seg_top_rd
+    seg_lbist_rd, seg_fuse_rd, seg_bira_rd, seg_mbist_rd, seg_cap_rd, seg_host_rd, seg_top_rd
   };
 
   fr_hs #(

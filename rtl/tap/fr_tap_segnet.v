@@ -1,6 +1,6 @@
-// Segment network: six insertion bits with their segments, and the update queue.
+// Segment network: seven insertion bits with their segments, and the update queue.
 // Block i is segment i's shift register (in the path only while insertion bit i is
-// set) followed by insertion bit i, with segment 5 nearest TDI. Update-DR copies the
+// set) followed by insertion bit i, with segment 6 nearest TDI. Update-DR copies the
 // write fields of every open segment into a TCK-side hold register, and the queue
 // sends them one by one, lowest segment first, to the crossing.
 module fr_tap_segnet (
@@ -23,7 +23,7 @@ module fr_tap_segnet (
 
   localparam SEG_ID_W = 3;
   localparam CHAIN_W = FR_SEG_TOP_W + FR_SEG_HOST_W + FR_SEG_CAP_W + FR_SEG_MBIST_W +
-      FR_SEG_BIRA_W + FR_SEG_FUSE_W;
+      FR_SEG_BIRA_W + FR_SEG_FUSE_W + FR_SEG_LBIST_W;
   localparam UPD_W = SEG_ID_W + FR_SEG_WR_MAX;
 
   input wire tck;
@@ -56,7 +56,8 @@ module fr_tap_segnet (
         FR_SEG_CAP: seg_width = FR_SEG_CAP_W;
         FR_SEG_MBIST: seg_width = FR_SEG_MBIST_W;
         FR_SEG_BIRA: seg_width = FR_SEG_BIRA_W;
-        default: seg_width = FR_SEG_FUSE_W;
+        FR_SEG_FUSE: seg_width = FR_SEG_FUSE_W;
+        default: seg_width = FR_SEG_LBIST_W;
       endcase
     end
   endfunction
@@ -70,7 +71,8 @@ module fr_tap_segnet (
         FR_SEG_CAP: seg_write_width = FR_SEG_CAP_WR_W;
         FR_SEG_MBIST: seg_write_width = FR_SEG_MBIST_WR_W;
         FR_SEG_BIRA: seg_write_width = FR_SEG_BIRA_WR_W;
-        default: seg_write_width = FR_SEG_FUSE_WR_W;
+        FR_SEG_FUSE: seg_write_width = FR_SEG_FUSE_WR_W;
+        default: seg_write_width = FR_SEG_LBIST_WR_W;
       endcase
     end
   endfunction
