@@ -4,6 +4,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import fr_runner
 from fr_jtag import (
@@ -11,9 +12,12 @@ from fr_jtag import (
     IDCODE_DEFAULT,
     IR_BYPASS,
     IR_CAPTURE,
+    IR_SEGNET,
     NUM_SEGS,
     SEG_CAP,
     SEG_FUSE,
+    SEG_HOST,
+    SEG_LBIST,
     SEG_MBIST,
     SEG_TOP,
     SEGMENTS,
@@ -21,8 +25,11 @@ from fr_jtag import (
     reset_write_fields,
 )
 
-READ_PORTS = ["seg_top_rd", "seg_host_rd", "seg_cap_rd", "seg_mbist_rd", "seg_bira_rd", "seg_fuse_rd"]
-WR_MAX = 62
+READ_PORTS = ["seg_top_rd", "seg_host_rd", "seg_cap_rd", "seg_mbist_rd", "seg_bira_rd", "seg_fuse_rd",
+              "seg_lbist_rd"]
+ALL_OPEN = (1 << NUM_SEGS) - 1
+# update crossing pace with clk at 533 MHz: the i-th queued update of a scan is taken on TCK edge 6i - 4
+PACE = 6
 
 
 class ClkSide:
@@ -34,6 +41,7 @@ class ClkSide:
         self.fields = [reset_write_fields(seg) for seg in range(NUM_SEGS)]
         self.status = [0] * NUM_SEGS
         self.updates = []
+        self.times = []
         for seg in range(NUM_SEGS):
             self.status[seg] = rng.getrandbits(SEGMENTS[seg][0])
         self.drive()
@@ -65,6 +73,7 @@ class ClkSide:
                     write_bits = SEGMENTS[seg][1]
                     value = data & ((1 << write_bits) - 1)
                     self.updates.append((seg, value))
+                    self.times.append(get_sim_time("ps"))
                     keep = value
                     for bit in ACTION_BITS[seg]:
                         keep &= ~(1 << bit)
@@ -200,20 +209,22 @@ async def test_snapshot(dut):
 async def test_segment_open_close(dut):
     jtag, side, rng, errors = await setup(dut, 4)
     length = await jtag.probe_length()
-    assert length == 6, f"closed network is {length} bits"
+    assert length == NUM_SEGS, f"closed network is {length} bits"
 
-    for mask in [1 << SEG_MBIST, 0b100001, 0b111111, 0b010100, 0]:
+    masks = [1 << SEG_MBIST, 0b0100001, 0b0111111, 0b0010100, 1 << SEG_LBIST, 0b1000001, 0b1111111,
+             0b1010100, 0b0111111, 0]
+    for mask in masks:
         await jtag.open(mask)
         length = await jtag.probe_length()
-        expected = 6 + sum(SEGMENTS[s][0] for s in range(NUM_SEGS) if mask >> s & 1)
-        assert length == expected, f"open mask {mask:06b}: chain {length} bits, expected {expected}"
+        expected = NUM_SEGS + sum(SEGMENTS[s][0] for s in range(NUM_SEGS) if mask >> s & 1)
+        assert length == expected, f"open mask {mask:07b}: chain {length} bits, expected {expected}"
     assert not errors, errors[:5]
 
 
 @cocotb.test()
 async def test_segment_write_read(dut):
     jtag, side, rng, errors = await setup(dut, 5)
-    await jtag.open(0b111111)
+    await jtag.open(ALL_OPEN)
     for round_index in range(2):
         for seg in range(NUM_SEGS):
             write_bits = SEGMENTS[seg][1]
@@ -304,14 +315,14 @@ async def test_trst_mid_scan(dut):
     assert (await jtag.scan_dr_only(32)) == IDCODE_DEFAULT
     await jtag.idle(16)
     assert not side.updates, f"update left the TCK side during trst_n: {side.updates}"
-    assert (await jtag.probe_length()) == 6, "insertion bits not closed by trst_n"
+    assert (await jtag.probe_length()) == NUM_SEGS, "insertion bits not closed by trst_n"
 
     # an access whose first TCK edge comes half a period after trst_n rises, with TMS already low
     await jtag.open(0b000100)
     value, tdo_en_low = await jtag.trst_then_dr(32)
     assert tdo_en_low, "tdo_en high while trst_n is low"
     assert value == IDCODE_DEFAULT, f"DR scan from the first TCK edge after trst_n: {value:#x}"
-    assert (await jtag.probe_length()) == 6, "insertion bits not closed by trst_n"
+    assert (await jtag.probe_length()) == NUM_SEGS, "insertion bits not closed by trst_n"
     assert not errors, errors[:5]
 
 
@@ -356,6 +367,173 @@ async def test_clk_reset_mid_update(dut):
     await settle_updates(jtag, side)
     delivered = side.updates[before:]
     assert delivered in ([], [(SEG_CAP, value)]), delivered
+    assert not errors, errors[:5]
+
+
+def spec_reset_view(seg):
+    """A segment's read view while clk is in reset: write fields at reset, CLK_RESET_SEEN and the
+    UNCONFIGURED bits of the top and host segments set, every other bit 0."""
+    value = reset_write_fields(seg)
+    if seg == SEG_TOP:
+        value |= 1 << 8 | 1 << 19
+    if seg == SEG_HOST:
+        value |= 1 << 57
+    return value
+
+
+def new_write(rng, jtag, seg):
+    """Random write bits with no action bit, differing from the segment's fields."""
+    write_bits = SEGMENTS[seg][1]
+    value = rng.getrandbits(write_bits)
+    for bit in ACTION_BITS[seg]:
+        value &= ~(1 << bit)
+    if value == jtag.shadow[seg]:
+        value ^= 1 << (write_bits - 1)
+    return value
+
+
+@cocotb.test()
+async def test_lbist_write_whole(dut):
+    """Every one of the 114 LBIST write bits crosses in one update, alone and beside the fuse segment."""
+    jtag, side, rng, errors = await setup(dut, 10)
+    await jtag.open(1 << SEG_LBIST)
+    write_bits = SEGMENTS[SEG_LBIST][1]
+    ones = (1 << write_bits) - 1
+    values = [ones, 0, int("01" * (write_bits // 2), 2), int("10" * (write_bits // 2), 2), 1 << (write_bits - 1),
+              1 << 2, 1 << 81 | 1 << 82]
+    values += [rng.getrandbits(write_bits) for _ in range(4)]
+    for value in values:
+        before = len(side.updates)
+        # the register bits above the write fields are shifted in too and change nothing
+        await jtag.write_seg(SEG_LBIST, value | rng.getrandbits(SEGMENTS[SEG_LBIST][0]) >> write_bits << write_bits,
+                             settle=0)
+        await settle_updates(jtag, side)
+        assert side.updates[before:] == [(SEG_LBIST, value)], (
+            f"wrote {value:#x}, delivered {[(s, hex(v)) for s, v in side.updates[before:]]}")
+
+        side.status[SEG_LBIST] = rng.getrandbits(SEGMENTS[SEG_LBIST][0])
+        side.drive()
+        captured = await jtag.read_seg(SEG_LBIST, settle=16)
+        await settle_updates(jtag, side)
+        assert captured == side.read_view(SEG_LBIST), (
+            f"LBIST captured {captured:#x}, read view {side.read_view(SEG_LBIST):#x}")
+
+    # the fuse and LBIST segments in one scan cross in index order, each whole
+    await jtag.open(1 << SEG_FUSE | 1 << SEG_LBIST)
+    await settle_updates(jtag, side)
+    writes = {SEG_FUSE: new_write(rng, jtag, SEG_FUSE), SEG_LBIST: ones}
+    before = len(side.updates)
+    await jtag.segnet(writes)
+    await settle_updates(jtag, side)
+    assert side.updates[before:] == [(SEG_FUSE, writes[SEG_FUSE]), (SEG_LBIST, ones)], side.updates[before:]
+    assert not errors, errors[:5]
+
+
+@cocotb.test()
+async def test_queue_order_and_pace(dut):
+    """One scan writes all seven segments: they cross lowest index first, LBIST last, the i-th taken on
+    TCK edge 6i - 4 after Update-DR and delivered before edge 6i - 3, all within 39 TCK cycles."""
+    jtag, side, rng, errors = await setup(dut, 11)
+    await jtag.open(ALL_OPEN)
+    await settle_updates(jtag, side)
+    for round_index in range(2):
+        writes = {seg: new_write(rng, jtag, seg) for seg in range(NUM_SEGS)}
+        vector, length = jtag.segnet_vector(writes)
+        tms, tdi = jtag.ir_sequence(IR_SEGNET)
+        dr_tms, dr_tdi, _, update_edge = jtag.dr_sequence(length, vector)
+        update_edge += len(tms)
+        tms += dr_tms + [0] * (PACE * NUM_SEGS + 16)
+        tdi += dr_tdi + [0] * (PACE * NUM_SEGS + 16)
+        rises = []
+        before = len(side.updates)
+        await jtag.bitbang(tms, tdi, lambda index: rises.append(get_sim_time("ps")))
+        jtag.synced_idle()
+        for seg, value in writes.items():
+            jtag.shadow[seg] = value
+        delivered = side.updates[before:]
+        times = side.times[before:]
+        assert delivered == [(seg, writes[seg]) for seg in range(NUM_SEGS)], (
+            f"round {round_index}: delivered {[(s, hex(v)) for s, v in delivered]}")
+        for i, when in enumerate(times, 1):
+            taken = rises[update_edge + PACE * i - 4]
+            limit = rises[update_edge + PACE * i - 3]
+            assert taken < when < limit, (
+                f"round {round_index}: update {i} (segment {i - 1}) seen on clk at {when} ps, expected after "
+                f"TCK edge {PACE * i - 4} ({taken} ps) and before edge {PACE * i - 3} ({limit} ps)")
+    assert not errors, errors[:5]
+
+
+@cocotb.test()
+async def test_queue_in_clk_reset(dut):
+    """Updates queued while rst_n is low wait and then cross lowest index first. An LBIST update written
+    again before it crosses keeps only the newer value, which crosses last."""
+    jtag, side, rng, errors = await setup(dut, 12)
+    first_open = 1 << SEG_MBIST | 1 << SEG_FUSE | 1 << SEG_LBIST
+    await jtag.open(first_open)
+    await settle_updates(jtag, side)
+
+    dut.rst_n.value = 0
+    side.reset()
+    jtag.after_clk_reset()
+    in_reset = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.tap_wr_valid.value):
+                in_reset.append(int(dut.tap_wr_valid.value))
+
+    watcher = cocotb.start_soon(watch())
+    older = {seg: new_write(rng, jtag, seg) for seg in (SEG_MBIST, SEG_FUSE, SEG_LBIST)}
+    await jtag.segnet(older, next_open=1 << SEG_CAP | 1 << SEG_LBIST)
+    await jtag.idle(16)
+    newer = {SEG_CAP: new_write(rng, jtag, SEG_CAP), SEG_LBIST: new_write(rng, jtag, SEG_LBIST)}
+    await jtag.segnet(newer)
+    await jtag.idle(16)
+    watcher.cancel()
+    assert not in_reset, f"tap_wr_valid {in_reset} while rst_n was low"
+
+    before = len(side.updates)
+    dut.rst_n.value = 1
+    await settle_updates(jtag, side)
+    expected = [(SEG_CAP, newer[SEG_CAP]), (SEG_MBIST, older[SEG_MBIST]), (SEG_FUSE, older[SEG_FUSE]),
+                (SEG_LBIST, newer[SEG_LBIST])]
+    assert side.updates[before:] == expected, (
+        f"delivered {[(s, hex(v)) for s, v in side.updates[before:]]}, expected {[(s, hex(v)) for s, v in expected]}")
+    assert int(dut.tap_upd_count.value) == len(expected), f"tap_upd_count {int(dut.tap_upd_count.value)}"
+    assert not errors, errors[:5]
+
+
+@cocotb.test()
+async def test_reset_view(dut):
+    """While rst_n is low every segment, LBIST included, reads the clk side's reset state, and after it the
+    live read views again."""
+    jtag, side, rng, errors = await setup(dut, 13)
+    await jtag.open(ALL_OPEN)
+    await settle_updates(jtag, side)
+    for _ in range(2):
+        for seg in range(NUM_SEGS):
+            side.status[seg] = rng.getrandbits(SEGMENTS[seg][0])
+        side.drive()
+        await jtag.idle(16)
+        captured = await jtag.segnet()
+        await settle_updates(jtag, side)
+        for seg in range(NUM_SEGS):
+            assert captured[seg] == side.read_view(seg), (
+                f"segment {seg} captured {captured[seg]:#x}, live view {side.read_view(seg):#x}")
+
+        # the read ports keep their status through the reset, as the units' would not
+        dut.rst_n.value = 0
+        side.reset()
+        jtag.after_clk_reset()
+        await jtag.idle(2)
+        captured = await jtag.segnet()
+        for seg in range(NUM_SEGS):
+            assert captured[seg] == spec_reset_view(seg), (
+                f"segment {seg} in clk reset captured {captured[seg]:#x}, reset state {spec_reset_view(seg):#x}")
+        await ClockCycles(dut.clk, 20)
+        dut.rst_n.value = 1
+        await settle_updates(jtag, side)
     assert not errors, errors[:5]
 
 
