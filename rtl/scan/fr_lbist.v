@@ -65,9 +65,10 @@ module fr_lbist (
   localparam FIELDS_W = FR_LB_EXPECTED_LSB + FR_LB_EXPECTED_W - FR_LB_PATTERNS_LSB;
   localparam HALF_W = FR_PRPG_W / 2;
 
-  // The outstanding count is as wide as the packet count of the longest run,
-  // so it cannot wrap however many packets the ring and the head hold.
-  localparam OUT_W = FR_LB_PATTERNS_W + 1;
+  // Every packet in flight but the one being sent keeps at least its trailer
+  // in a register of the head, the ring or the tail, so fewer than 128 packets
+  // can be out even on a ring of 32 nodes.
+  localparam OUT_W = 7;
 
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PHASE_IDLE = 2'd0;
@@ -101,10 +102,14 @@ module fr_lbist (
   reg [FR_MISR_W-1:0] misr_q;
 
   // update decode
+  reg wr_q;
+  reg wr_start_q;
+  reg wr_abort_q;
+  reg wr_zero_arg_q;
+  reg wr_changes_q;
   wire wr_start;
   wire wr_abort;
-  wire wr_changes;
-  wire wr_zero_arg;
+  wire wr_plain;
   wire engaged;
   wire start_accept;
   wire start_refuse;
@@ -112,6 +117,14 @@ module fr_lbist (
   wire fields_refuse;
   wire abort_pending;
   wire abort_running;
+
+  // register clocks
+  wire fields_load;
+  wire fields_clk;
+  wire prpg_load;
+  wire prpg_clk;
+  wire misr_load;
+  wire misr_clk;
 
   // decision and run end
   wire decide;
@@ -126,8 +139,6 @@ module fr_lbist (
   reg [KIND_W-1:0] kind_q;
   reg [FR_LB_PATTERNS_W-1:0] remaining_q;
   reg [FR_HDR_LEN_W-1:0] count_q;
-  reg [FR_HDR_LEN_W-1:0] pattern_len_q;
-  reg [FR_HDR_LEN_W-1:0] flush_len_q;
   reg [FR_PRPG_W-1:0] prpg_q;
   reg [PHASE_W-1:0] phase_next;
   wire take;
@@ -150,20 +161,39 @@ module fr_lbist (
   genvar t;
 
   // update decode
+  // The crossing holds tap_wr_lbist_data until the next update, many cycles
+  // later, so we decode an update one cycle after it arrives. That keeps the
+  // wide compares off the clock-gate enables.
   assign fields_rd = {expected_q, seed_q, patterns_q};
   assign fields_wr = tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FIELDS_W];
-  assign wr_start = tap_wr_lbist && tap_wr_lbist_data[FR_LB_START];
-  assign wr_abort = tap_wr_lbist && tap_wr_lbist_data[FR_LB_ABORT];
-  assign wr_changes = (fields_wr != fields_rd);
-  assign wr_zero_arg = (tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FR_LB_PATTERNS_W] == 0) ||
-      (tap_wr_lbist_data[FR_LB_SEED_LSB+:FR_LB_SEED_W] == 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q          <= 1'b0;
+      wr_start_q    <= 1'b0;
+      wr_abort_q    <= 1'b0;
+      wr_zero_arg_q <= 1'b0;
+      wr_changes_q  <= 1'b0;
+    end else begin
+      wr_q <= tap_wr_lbist;
+      wr_start_q <= tap_wr_lbist_data[FR_LB_START];
+      wr_abort_q <= tap_wr_lbist_data[FR_LB_ABORT];
+      wr_zero_arg_q <= (tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FR_LB_PATTERNS_W] == 0) ||
+          (tap_wr_lbist_data[FR_LB_SEED_LSB+:FR_LB_SEED_W] == 0);
+      wr_changes_q <= (fields_wr != fields_rd);
+    end
+  end
+
+  assign wr_start = wr_q && wr_start_q && !wr_abort_q;
+  assign wr_abort = wr_q && wr_abort_q;
+  assign wr_plain = wr_q && !wr_start_q && !wr_abort_q;
   assign engaged = busy_q || pending_q;
 
   // ABORT wins over START in one update and stores nothing.
-  assign start_accept = wr_start && !wr_abort && !engaged && !wr_zero_arg;
-  assign start_refuse = wr_start && !wr_abort && (engaged || wr_zero_arg);
-  assign fields_accept = tap_wr_lbist && !wr_start && !wr_abort && !engaged && wr_changes;
-  assign fields_refuse = tap_wr_lbist && !wr_start && !wr_abort && engaged && wr_changes;
+  assign start_accept = wr_start && !engaged && !wr_zero_arg_q;
+  assign start_refuse = wr_start && (engaged || wr_zero_arg_q);
+  assign fields_accept = wr_plain && !engaged && wr_changes_q;
+  assign fields_refuse = wr_plain && engaged && wr_changes_q;
   assign abort_pending = wr_abort && pending_q;
   assign abort_running = wr_abort && busy_q;
 
@@ -172,12 +202,23 @@ module fr_lbist (
   assign grant = decide && lb_geo_ok;
   assign decide_refuse = decide && !lb_geo_ok;
 
-  always @(posedge clk or negedge rst_n) begin
+  // An idle write without an action bit loads even when it changes nothing,
+  // which is invisible.
+  assign fields_load = start_accept || (wr_plain && !engaged);
+
+  fr_cg u_fields_cg (
+      .clk        (clk),
+      .enable     (fields_load),
+      .test_enable(1'b0),
+      .gclk       (fields_clk)
+  );
+
+  always @(posedge fields_clk or negedge rst_n) begin
     if (!rst_n) begin
       patterns_q <= {FR_LB_PATTERNS_W{1'b0}};
       seed_q     <= {FR_LB_SEED_W{1'b0}};
       expected_q <= {FR_LB_EXPECTED_W{1'b0}};
-    end else if (start_accept || fields_accept) begin
+    end else begin
       patterns_q <= tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FR_LB_PATTERNS_W];
       seed_q     <= tap_wr_lbist_data[FR_LB_SEED_LSB+:FR_LB_SEED_W];
       expected_q <= tap_wr_lbist_data[FR_LB_EXPECTED_LSB+:FR_LB_EXPECTED_W];
@@ -247,7 +288,9 @@ module fr_lbist (
   assign take_payload = take && (phase_q == PHASE_PAYLOAD);
   assign take_trailer = take && (phase_q == PHASE_TRAILER);
   assign last_packet = (kind_q == KIND_FLUSH);
-  assign header_len = last_packet ? flush_len_q : pattern_len_q;
+  // The lengths are read live. No CONFIG enters and no host update is applied
+  // during a run, so they keep the values they had at the grant.
+  assign header_len = last_packet ? lb_flush_len : lb_pattern_len;
 
   always @(*) begin
     phase_next = phase_q;
@@ -291,16 +334,6 @@ module fr_lbist (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_len_q <= {FR_HDR_LEN_W{1'b0}};
-      flush_len_q   <= {FR_HDR_LEN_W{1'b0}};
-    end else if (grant) begin
-      pattern_len_q <= lb_pattern_len;
-      flush_len_q   <= lb_flush_len;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) count_q <= {FR_HDR_LEN_W{1'b0}};
     else if (take_header) count_q <= header_len;
     else if (take_payload) count_q <= count_q - 1'b1;
@@ -314,10 +347,19 @@ module fr_lbist (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
+  assign prpg_load = grant || take_payload;
+
+  fr_cg u_prpg_cg (
+      .clk        (clk),
+      .enable     (prpg_load),
+      .test_enable(1'b0),
+      .gclk       (prpg_clk)
+  );
+
+  always @(posedge prpg_clk or negedge rst_n) begin
     if (!rst_n) prpg_q <= {FR_PRPG_W{1'b0}};
     else if (grant) prpg_q <= seed_q;
-    else if (take_payload) prpg_q <= {prpg_new, prpg_q[FR_PRPG_W-1:HALF_W]};
+    else prpg_q <= {prpg_new, prpg_q[FR_PRPG_W-1:HALF_W]};
   end
 
   // generated word
@@ -349,10 +391,19 @@ module fr_lbist (
   assign misr_next = {misr_q[FR_MISR_W-2:0], 1'b0} ^
       (misr_q[FR_MISR_W-1] ? FR_MISR_POLY : {FR_MISR_W{1'b0}}) ^ ret_data;
 
-  always @(posedge clk or negedge rst_n) begin
+  assign misr_load = start_accept || ret_payload;
+
+  fr_cg u_misr_cg (
+      .clk        (clk),
+      .enable     (misr_load),
+      .test_enable(1'b0),
+      .gclk       (misr_clk)
+  );
+
+  always @(posedge misr_clk or negedge rst_n) begin
     if (!rst_n) misr_q <= {FR_MISR_W{1'b0}};
     else if (start_accept) misr_q <= {FR_MISR_W{1'b0}};
-    else if (ret_payload) misr_q <= misr_next;
+    else misr_q <= misr_next;
   end
 
   // Only the returned trailers of PATTERN 1 to K count, which come first.
