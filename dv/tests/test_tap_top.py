@@ -12,6 +12,7 @@ from fr_jtag import (
     SEG_CAP,
     SEG_FUSE,
     SEG_HOST,
+    SEG_LBIST,
     SEG_MBIST,
     SEG_TOP,
     SEGMENTS,
@@ -77,6 +78,8 @@ async def test_segment_reset_values(dut):
         problems.append("BIRA status not untested after reset")
     if field(captured[SEG_HOST], 57, 1) != 1:
         problems.append("host not unconfigured after reset")
+    if captured[SEG_LBIST]:
+        problems.append(f"LBIST segment {captured[SEG_LBIST]:#x} after reset, all zero expected")
     finish(problems)
 
 
@@ -211,6 +214,58 @@ async def test_mbist_segment_after_reset(dut):
     await bench.clk_reset()
     await bench.wait_repair_done()
     await read_all("after rst_n")
+    finish(problems)
+
+
+LB_PATTERNS = (2, 16)
+LB_SEED = (18, 64)
+LB_EXPECTED = (82, 32)
+
+
+@cocotb.test()
+async def test_lbist_segment_fields(dut):
+    """The LBIST segment reads zero after reset. PATTERNS, SEED and EXPECTED, every bit of them, cross in
+    one update without an action bit, are stored with no run pending and read back with every status bit
+    low, and rst_n clears them again."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    rng = random.Random(9)
+
+    await jtag.open(1 << SEG_LBIST)
+    await jtag.idle(32)
+    value = (await jtag.segnet())[SEG_LBIST]
+    if value:
+        problems.append(f"LBIST segment {value:#x} after reset")
+
+    settings = [
+        ((1 << 16) - 1, (1 << 64) - 1, (1 << 32) - 1),
+        (0x5A5A, 0x5555_5555_5555_5555, 0xAAAA_AAAA),
+        (0xA5A5, 0xAAAA_AAAA_AAAA_AAAA, 0x5555_5555),
+        (1, 1 << 63, 1),
+    ]
+    settings += [(rng.getrandbits(16) | 1, rng.getrandbits(64) | 1, rng.getrandbits(32)) for _ in range(2)]
+    for patterns, seed, expected in settings:
+        count = field(await jtag.snapshot(), 4, 4)
+        await jtag.write_fields(SEG_LBIST, [(*LB_PATTERNS, patterns), (*LB_SEED, seed), (*LB_EXPECTED, expected)],
+                                settle=48)
+        moved = (field(await jtag.snapshot(), 4, 4) - count) % 16
+        if moved != 1:
+            problems.append(f"UPD_COUNT moved by {moved} for one LBIST update")
+        value = await jtag.read_seg(SEG_LBIST)
+        wanted = (patterns << LB_PATTERNS[0]) | (seed << LB_SEED[0]) | (expected << LB_EXPECTED[0])
+        if value != wanted:
+            problems.append(f"LBIST segment reads {value:#x} after writing PATTERNS {patterns:#x}, SEED {seed:#x}, "
+                            f"EXPECTED {expected:#x}; expected {wanted:#x}")
+
+    await jtag.idle(64)
+    await bench.clk_reset()
+    await bench.wait_repair_done()
+    await jtag.idle(32)
+    value = (await jtag.segnet())[SEG_LBIST]
+    if value:
+        problems.append(f"LBIST segment {value:#x} after rst_n")
     finish(problems)
 
 
