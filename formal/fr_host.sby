@@ -17,7 +17,7 @@ prove: abc orpos; pdr -l
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -I . fr_cg.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_prop.sv --top fr_host_prop
+read_slang -D FORMAL -I . fr_cg.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_prop.sv --top fr_host_prop
 prep -top fr_host_prop
 
 [files]
@@ -31,5 +31,6 @@ prep -top fr_host_prop
 ../rtl/scan/fr_host_cfg.v
 ../rtl/scan/fr_host_tail.v
 ../rtl/scan/fr_host_status.v
+../rtl/scan/fr_host_src.v
 ../rtl/scan/fr_host.v
 fr_host_prop.sv

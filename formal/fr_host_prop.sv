@@ -33,6 +33,8 @@ module fr_host_prop #(
   wire        host_unconfigured;
   wire        host_quiet;
 
+  // No logic BIST generator: its inputs are tied low, so the head takes pad
+  // words only.
   fr_host #(
       .NUM_NODES(NUM_NODES)
   ) u_dut (
@@ -43,6 +45,8 @@ module fr_host_prop #(
       .in_data          (in_data),
       .out_valid        (),
       .out_data         (),
+      .out_sop          (),
+      .out_eop          (),
       .rh_valid         (rh_valid),
       .rh_sop           (rh_sop),
       .rh_eop           (rh_eop),
@@ -57,7 +61,17 @@ module fr_host_prop #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
+      .cap_hs_idle      (1'b0),
       .host_quiet       (host_quiet),
+      .lb_pending       (1'b0),
+      .lb_quiet         (),
+      .lb_geo_ok        (),
+      .lb_pattern_len   (),
+      .lb_flush_len     (),
+      .lb_active        (1'b0),
+      .lb_valid         (1'b0),
+      .lb_data          (32'd0),
+      .lb_pop           (),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (),
@@ -93,10 +107,14 @@ module fr_host_prop #(
     if (rst_n) cover (pattern_header);
     if (rst_n) cover (host_quiet && ring_used);
     if (rst_n && host_quiet) assert (!ring_inside);
-    // Lemma for PDR: while a CONFIG is stored, checked or waits for an idle
+    // Lemmas for PDR: while a CONFIG is stored, checked or waits for an idle
     // capture, no packet is open on the ring. Without it the proof above no
-    // longer converges once a checked CONFIG can wait.
+    // longer converges once a checked CONFIG can wait. The same holds between
+    // packets and while one is skipped. Without that second lemma the quiet
+    // check took from seconds to more than eight minutes, with the order of
+    // the head's flops in the model as the only change.
     if (rst_n && (u_dut.state_q == 4'd6 || u_dut.state_q == 4'd7 || u_dut.state_q == 4'd8)) assert (!ring_inside);
+    if (rst_n && (u_dut.state_q == 4'd0 || u_dut.state_q == 4'd1)) assert (!ring_inside);
     if (rst_n && pattern_header) begin
       assert (!host_unconfigured);
       assert (config_committed);

@@ -12,6 +12,7 @@ rtl/scan/fr_host_crc16.v
 rtl/scan/fr_host_cfg.v
 rtl/scan/fr_host_tail.v
 rtl/scan/fr_host_status.v
+rtl/scan/fr_host_src.v
 rtl/scan/fr_node.v
 rtl/scan/fr_node_ring.v
 rtl/scan/fr_dcmp.v

@@ -27,11 +27,11 @@ smtbmc bitwuzla
 # fr_cg_enable.v stands in for the clock gate wrapper, nothing else is
 # replaced: every flop behind a gate loads at the clk edges where the gate
 # enable is high, which is what the latch gate does at the cycle level.
-prove_bits: read_slang -D MATCH_STATE -D GEO_BITS -D RING_RETURN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
-prove_length: read_slang -D MATCH_STATE -D GEO_PATTERN_LEN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
-prove_same: read_slang -D MATCH_STATE -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
-bmc: read_slang -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
-ring_bmc: read_slang -D RING_RETURN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
+prove_bits: read_slang -D MATCH_STATE -D GEO_BITS -D RING_RETURN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
+prove_length: read_slang -D MATCH_STATE -D GEO_PATTERN_LEN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
+prove_same: read_slang -D MATCH_STATE -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
+bmc: read_slang -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
+ring_bmc: read_slang -D RING_RETURN -I . fr_cg_enable.v fr_host_crc16.v fr_host_in.v fr_host_pack.v fr_host_cfg.v fr_host_tail.v fr_host_status.v fr_host_src.v fr_host.v fr_host_mutant.v fr_host_miter.sv --top fr_host_miter
 prep -flatten -top fr_host_miter
 memory_map
 tcl fr_cg_enable.tcl fr_host_miter
@@ -46,6 +46,7 @@ tcl fr_cg_enable.tcl fr_host_miter
 ../../../rtl/scan/fr_host_cfg.v
 ../../../rtl/scan/fr_host_tail.v
 ../../../rtl/scan/fr_host_status.v
+../../../rtl/scan/fr_host_src.v
 ../../../rtl/scan/fr_host.v
 mutant/fr_host_mutant.v
 ../../../formal/mutants/fr_cg_enable.v

@@ -36,6 +36,13 @@ module fr_host_miter #(
   wire [63:0] gold_seg_host_rd;
   wire        gold_host_unconfigured;
   wire        gold_host_resync;
+  wire        gold_out_sop;
+  wire        gold_out_eop;
+  wire        gold_lb_quiet;
+  wire        gold_lb_geo_ok;
+  wire [15:0] gold_lb_pattern_len;
+  wire [15:0] gold_lb_flush_len;
+  wire        gold_lb_pop;
 
   wire        gate_in_ready;
   wire        gate_out_valid;
@@ -50,6 +57,13 @@ module fr_host_miter #(
   wire [63:0] gate_seg_host_rd;
   wire        gate_host_unconfigured;
   wire        gate_host_resync;
+  wire        gate_out_sop;
+  wire        gate_out_eop;
+  wire        gate_lb_quiet;
+  wire        gate_lb_geo_ok;
+  wire [15:0] gate_lb_pattern_len;
+  wire [15:0] gate_lb_flush_len;
+  wire        gate_lb_pop;
 
   // Ring tail. Without RING_RETURN it is a free input. With it, the ring is
   // NUM_NODES register stages that return every word the head sent, with the
@@ -104,6 +118,8 @@ module fr_host_miter #(
   assign rt_data   = tail_data;
 `endif
 
+  // No logic BIST generator: its inputs are tied low in both copies, so the
+  // heads take pad words only.
   fr_host #(
       .NUM_NODES(NUM_NODES)
   ) u_gold (
@@ -114,6 +130,8 @@ module fr_host_miter #(
       .in_data          (in_data),
       .out_valid        (gold_out_valid),
       .out_data         (gold_out_data),
+      .out_sop          (gold_out_sop),
+      .out_eop          (gold_out_eop),
       .rh_valid         (gold_rh_valid),
       .rh_sop           (gold_rh_sop),
       .rh_eop           (gold_rh_eop),
@@ -128,7 +146,17 @@ module fr_host_miter #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
+      .cap_hs_idle      (1'b0),
       .host_quiet       (gold_host_quiet),
+      .lb_pending       (1'b0),
+      .lb_quiet         (gold_lb_quiet),
+      .lb_geo_ok        (gold_lb_geo_ok),
+      .lb_pattern_len   (gold_lb_pattern_len),
+      .lb_flush_len     (gold_lb_flush_len),
+      .lb_active        (1'b0),
+      .lb_valid         (1'b0),
+      .lb_data          (32'd0),
+      .lb_pop           (gold_lb_pop),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (gold_seg_host_rd),
@@ -146,6 +174,8 @@ module fr_host_miter #(
       .in_data          (in_data),
       .out_valid        (gate_out_valid),
       .out_data         (gate_out_data),
+      .out_sop          (gate_out_sop),
+      .out_eop          (gate_out_eop),
       .rh_valid         (gate_rh_valid),
       .rh_sop           (gate_rh_sop),
       .rh_eop           (gate_rh_eop),
@@ -160,7 +190,17 @@ module fr_host_miter #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
+      .cap_hs_idle      (1'b0),
       .host_quiet       (gate_host_quiet),
+      .lb_pending       (1'b0),
+      .lb_quiet         (gate_lb_quiet),
+      .lb_geo_ok        (gate_lb_geo_ok),
+      .lb_pattern_len   (gate_lb_pattern_len),
+      .lb_flush_len     (gate_lb_flush_len),
+      .lb_active        (1'b0),
+      .lb_valid         (1'b0),
+      .lb_data          (32'd0),
+      .lb_pop           (gate_lb_pop),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (gate_seg_host_rd),
@@ -180,6 +220,7 @@ module fr_host_miter #(
       (u_gold.cfg_store_q[1] == u_gate.cfg_store_q[1]) &&
       (u_gold.u_cfg.bad_s1 == u_gate.u_cfg.bad_s1) &&
       (u_gold.u_cfg.enabled_s1 == u_gate.u_cfg.enabled_s1) &&
+      (u_gold.u_cfg.compare_s1 == u_gate.u_cfg.compare_s1) &&
       (u_gold.u_cfg.frames_s1 == u_gate.u_cfg.frames_s1) &&
       (u_gold.u_cfg.hold_product_q == u_gate.u_cfg.hold_product_q) &&
       (u_gold.u_cfg.mul_bits_q == u_gate.u_cfg.mul_bits_q) &&
@@ -223,6 +264,7 @@ module fr_host_miter #(
       (u_gold.fwd_step_q == u_gate.fwd_step_q) &&
       (u_gold.geo_enabled_q == u_gate.geo_enabled_q) &&
       (u_gold.geo_flush_len_q == u_gate.geo_flush_len_q) &&
+      (u_gold.geo_compare_q == u_gate.geo_compare_q) &&
       (u_gold.geo_frames_q == u_gate.geo_frames_q) &&
       (u_gold.geo_hold_word_q == u_gate.geo_hold_word_q) &&
       (u_gold.geo_pattern_tail_q == u_gate.geo_pattern_tail_q) &&
@@ -241,6 +283,7 @@ module fr_host_miter #(
       (u_gold.ring_index_q == u_gate.ring_index_q) &&
       (u_gold.state_q == u_gate.state_q) &&
       (u_gold.u_cfg.acc_bad_q == u_gate.u_cfg.acc_bad_q) &&
+      (u_gold.u_cfg.acc_compare_q == u_gate.u_cfg.acc_compare_q) &&
       (u_gold.u_cfg.acc_bits_q == u_gate.u_cfg.acc_bits_q) &&
       (u_gold.u_cfg.acc_enabled_q == u_gate.u_cfg.acc_enabled_q) &&
       (u_gold.u_cfg.acc_frames_q == u_gate.u_cfg.acc_frames_q) &&
@@ -265,6 +308,7 @@ module fr_host_miter #(
       (u_gold.u_pack.space_q[3] == u_gate.u_pack.space_q[3]) &&
       (u_gold.u_pack.window_count_q == u_gate.u_pack.window_count_q) &&
       (u_gold.u_pack.window_offset_q == u_gate.u_pack.window_offset_q) &&
+      (u_gold.u_src.geo_ok_q == u_gate.u_src.geo_ok_q) &&
       (u_gold.u_status.drop_count_q[0] == u_gate.u_status.drop_count_q[0]) &&
       (u_gold.u_status.drop_count_q[1] == u_gate.u_status.drop_count_q[1]) &&
       (u_gold.u_status.drop_count_q[2] == u_gate.u_status.drop_count_q[2]) &&
@@ -303,6 +347,7 @@ module fr_host_miter #(
   always @* begin
     assert (same_unreset);
     assert (same_reset);
+    assert (u_gold.u_src.geo_ok_q == (!u_gold.unconfigured_q && !u_gold.geo_compare_q));
   end
 
 `ifdef GEO_BITS
@@ -360,6 +405,16 @@ module fr_host_miter #(
     assert (gold_seg_host_rd == gate_seg_host_rd);
     assert (gold_host_unconfigured == gate_host_unconfigured);
     assert (gold_host_resync == gate_host_resync);
+    assert (gold_out_sop == gate_out_sop);
+    assert (gold_out_eop == gate_out_eop);
+    assert (gold_lb_quiet == gate_lb_quiet);
+    assert (gold_lb_geo_ok == gate_lb_geo_ok);
+    assert (gold_lb_pop == gate_lb_pop);
+    // The generator takes the lengths only at a grant, which needs lb_geo_ok.
+    if (gold_lb_geo_ok) begin
+      assert (gold_lb_pattern_len == gate_lb_pattern_len);
+      assert (gold_lb_flush_len == gate_lb_flush_len);
+    end
   end
 
 endmodule

@@ -22,7 +22,8 @@ module fr_cap_chk #(
     input logic                     tap_wr_cap,
     input logic [             52:0] tap_wr_cap_data,
     input logic [             63:0] seg_cap_rd,
-    input logic                     cap_upd_pending
+    input logic                     cap_upd_pending,
+    input logic                     cap_hs_idle
 );
 
   genvar d;
@@ -82,6 +83,11 @@ module fr_cap_chk #(
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!checking) cap_start |-> !cap_busy || cap_done);
+
+  // With the handshakes idle only a dead domain may still hold its request.
+  hs_idle_no_request :
+  assert property (@(posedge clk) disable iff (!checking)
+      cap_hs_idle |-> !cap_busy && ((cap_req & ~dead) == '0));
 
   // SETTLE and WINDOW, counted in cycles from the edge that starts each wait
   localparam COUNT_W = 9;

@@ -53,7 +53,17 @@ module fr_host_chk #(
     input logic unconfigured_q,
     input logic [15:0] word_length,
     input logic frame_open_q,
-    input logic [15:0] frame_left_q
+    input logic [15:0] frame_left_q,
+    input logic lb_pending,
+    input logic lb_active,
+    input logic lb_valid,
+    input logic lb_pop,
+    input logic lb_quiet,
+    input logic lb_geo_ok,
+    input logic geo_compare_q,
+    input logic word_valid_q,
+    input logic drop_advance,
+    input logic emit_commit
 );
 
   `include "fr_pkt.vh"
@@ -244,7 +254,8 @@ module fr_host_chk #(
   logic [16:0] base_due;
   logic [AHEAD-1:0] base_opened;
   assign pad_take = in_valid && in_ready;
-  assign pad_fix  = hunt_end || (hunt_single && head_opened_q);
+  // Generated headers during a logic BIST run do not frame the pads.
+  assign pad_fix  = (hunt_end || (hunt_single && head_opened_q)) && !lb_active;
 
   always_comb begin
     base_due = pad_due_q;
@@ -369,6 +380,47 @@ module fr_host_chk #(
 
   a_tail_skid_room :
   assert property (@(posedge clk) disable iff (!checking) tail_skid_valid |-> !tail_push_second);
+
+  // logic BIST run
+  logic lb_active_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lb_active_last_q <= 1'b0;
+    else lb_active_last_q <= lb_active;
+  end
+
+  a_run_quiet_boundary :
+  assert property (@(posedge clk) disable iff (!checking)
+      lb_quiet |-> lb_pending && !lb_active && (pad_due_q == '0) && !pad_take && !in_ready);
+
+  // From the decision to the end of a run no pad word is taken or loaded.
+  a_run_pads_stopped :
+  assert property (@(posedge clk) disable iff (!checking) lb_quiet || lb_active |=> !in_ready);
+
+  a_run_no_pad_word :
+  assert property (@(posedge clk) disable iff (!checking) lb_active |-> !pad_take && !fifo_pop);
+
+  a_run_no_drop :
+  assert property (@(posedge clk) disable iff (!checking) lb_active |-> !drop_advance && !clear_any);
+
+  a_run_commit :
+  assert property (@(posedge clk) disable iff (!checking)
+      lb_active && trailer_emit |-> emit_commit);
+
+  a_run_no_update :
+  assert property (@(posedge clk) disable iff (!checking) lb_active |-> !host_quiet && !host_apply);
+
+  a_run_pop :
+  assert property (@(posedge clk) disable iff (!checking) lb_pop |-> lb_active && lb_valid);
+
+  a_run_geo_ok :
+  assert property (@(posedge clk) disable iff (!checking)
+      lb_geo_ok == (!unconfigured_q && !geo_compare_q));
+
+  // A run ends with every generated packet back on the pads.
+  a_run_ends_empty :
+  assert property (@(posedge clk) disable iff (!checking)
+      lb_active_last_q && !lb_active |->
+      (state_q == 4'd0) && !word_valid_q && inflight_empty);
 
   a_out_pad_length :
   assert property (@(posedge clk) disable iff (!checking)

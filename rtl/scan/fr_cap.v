@@ -21,6 +21,7 @@ module fr_cap (
     seg_cap_rd,
     cap_upd_pending,
     host_quiet,
+    cap_hs_idle,
     cap_fault_any
 );
 
@@ -50,6 +51,7 @@ module fr_cap (
   output wire [FR_SEG_CAP_W-1:0] seg_cap_rd;
   output wire cap_upd_pending;
   input wire host_quiet;
+  output wire cap_hs_idle;
 
   output wire cap_fault_any;
 
@@ -149,8 +151,8 @@ module fr_cap (
   // fields.
   assign write_accept = tap_wr_cap && (tap_wr_cap_data[FR_CAP_CLEAR] ||
       (tap_wr_cap_data[CFG_W-1:0] != cfg_rd));
-  assign apply = pend_q && host_quiet && (seq_q == SEQ_IDLE) && !(|dom_running) && !cap_start &&
-      !tap_wr_cap;
+  assign cap_hs_idle = (seq_q == SEQ_IDLE) && !(|dom_running);
+  assign apply = pend_q && host_quiet && cap_hs_idle && !cap_start && !tap_wr_cap;
   assign apply_clear = apply && pend_data_q[FR_CAP_CLEAR];
 
   always @(posedge clk or negedge rst_n) begin

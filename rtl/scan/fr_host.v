@@ -7,7 +7,8 @@
 // sent on the ring with the common word and one geometry word per node that
 // the nodes load as they pass. Frames below
 // FR_PACE_BITS are repacked one per ring word group and paced, and the tail
-// packs them back and rebuilds the trailer.
+// packs them back and rebuilds the trailer. During a logic BIST run the head
+// takes generated packets in place of pad words and keeps the pads stopped.
 module fr_host (
     clk,
     rst_n,
@@ -16,6 +17,8 @@ module fr_host (
     in_data,
     out_valid,
     out_data,
+    out_sop,
+    out_eop,
     rh_valid,
     rh_sop,
     rh_eop,
@@ -30,7 +33,17 @@ module fr_host (
     cap_done,
     cap_fault,
     cap_upd_pending,
+    cap_hs_idle,
     host_quiet,
+    lb_pending,
+    lb_quiet,
+    lb_geo_ok,
+    lb_pattern_len,
+    lb_flush_len,
+    lb_active,
+    lb_valid,
+    lb_data,
+    lb_pop,
     tap_wr_host,
     tap_wr_host_data,
     seg_host_rd,
@@ -52,6 +65,8 @@ module fr_host (
   input wire [FR_WORD_W-1:0] in_data;
   output wire out_valid;
   output wire [FR_WORD_W-1:0] out_data;
+  output wire out_sop;
+  output wire out_eop;
 
   // ring head
   output wire rh_valid;
@@ -72,7 +87,19 @@ module fr_host (
   input wire cap_done;
   input wire cap_fault;
   input wire cap_upd_pending;
+  input wire cap_hs_idle;
   output wire host_quiet;
+
+  // logic BIST generator
+  input wire lb_pending;
+  output wire lb_quiet;
+  output wire lb_geo_ok;
+  output wire [FR_HDR_LEN_W-1:0] lb_pattern_len;
+  output wire [FR_HDR_LEN_W-1:0] lb_flush_len;
+  input wire lb_active;
+  input wire lb_valid;
+  input wire [FR_WORD_W-1:0] lb_data;
+  output wire lb_pop;
 
   // segment network
   input wire tap_wr_host;
@@ -145,6 +172,7 @@ module fr_host (
   reg [FLUSH_LEN_W-1:0] geo_flush_len_q;
   reg [HOLD_W-1:0] geo_hold_word_q;
   reg geo_stream_q;
+  reg geo_compare_q;
 
   // input register, header pre-checks and queue
   wire queue_valid;
@@ -183,23 +211,6 @@ module fr_host (
       .pad_boundary   (pad_boundary)
   );
 
-  // length check against the geometry
-  wire [FR_HDR_OP_W-1:0] queue_opcode = queue_word[FR_HDR_OP_LSB+:FR_HDR_OP_W];
-  wire [FR_HDR_LEN_W-1:0] queue_length = queue_word[FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
-  reg queue_length_ok;
-
-  always @(*) begin
-    case (queue_opcode)
-      FR_OP_CONFIG, FR_OP_STATUS: queue_length_ok = (queue_length == NODE_WORDS);
-      FR_OP_MASK:
-      queue_length_ok = (queue_length == {{(FR_HDR_LEN_W - ENABLED_W - 1) {1'b0}}, geo_enabled_q, 1'b0});
-      FR_OP_PATTERN: queue_length_ok = (queue_length == geo_pattern_len_q);
-      FR_OP_FLUSH:
-      queue_length_ok = (queue_length == {{(FR_HDR_LEN_W - FLUSH_LEN_W) {1'b0}}, geo_flush_len_q});
-      default: queue_length_ok = (queue_length == {FR_HDR_LEN_W{1'b0}});
-    endcase
-  end
-
   // word under decision
   reg [STATE_W-1:0] state_q;
   reg word_valid_q;
@@ -208,14 +219,64 @@ module fr_host (
   reg word_format_ok_q;
   reg word_length_ok_q;
   reg word_opened_q;
+  reg word_generated_q;
 
   wire word_take;
+
+  // word source, pads or generator
+  wire word_load;
+  wire [FR_WORD_W-1:0] load_word;
+  wire load_crc_ok;
+  wire load_format_ok;
+  wire load_length_ok;
+  wire load_opened;
+  wire head_quiet;
+  wire host_pending;
+  wire unconfigured_next;
+  wire compare_next;
 
   // A CONFIG trailer stays in this register until the CONFIG has been
   // decided and forwarded, so the next header is length-checked against the
   // geometry that CONFIG leaves.
-  wire word_load = queue_valid && (!word_valid_q || word_take);
-  assign queue_pop = word_load;
+  wire word_room = !word_valid_q || word_take;
+
+  fr_host_src #(
+      .NUM_NODES(NUM_NODES)
+  ) u_src (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .queue_valid      (queue_valid),
+      .queue_word       (queue_word),
+      .queue_crc_ok     (queue_crc_ok),
+      .queue_format_ok  (queue_format_ok),
+      .queue_opened     (queue_opened),
+      .queue_pop        (queue_pop),
+      .word_room        (word_room),
+      .src_load         (word_load),
+      .src_word         (load_word),
+      .src_crc_ok       (load_crc_ok),
+      .src_format_ok    (load_format_ok),
+      .src_length_ok    (load_length_ok),
+      .src_opened       (load_opened),
+      .geo_enabled      (geo_enabled_q),
+      .geo_pattern_len  (geo_pattern_len_q),
+      .geo_flush_len    (geo_flush_len_q),
+      .unconfigured_next(unconfigured_next),
+      .compare_next     (compare_next),
+      .head_quiet       (head_quiet),
+      .host_pending     (host_pending),
+      .cap_upd_pending  (cap_upd_pending),
+      .cap_hs_idle      (cap_hs_idle),
+      .lb_pending       (lb_pending),
+      .lb_quiet         (lb_quiet),
+      .lb_geo_ok        (lb_geo_ok),
+      .lb_pattern_len   (lb_pattern_len),
+      .lb_flush_len     (lb_flush_len),
+      .lb_active        (lb_active),
+      .lb_valid         (lb_valid),
+      .lb_data          (lb_data),
+      .lb_pop           (lb_pop)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,19 +290,22 @@ module fr_host (
 
   always @(posedge clk) begin
     if (word_load) begin
-      word_data_q <= queue_word;
-      word_crc_ok_q <= queue_crc_ok;
-      word_format_ok_q <= queue_format_ok;
-      word_length_ok_q <= queue_length_ok;
+      word_data_q <= load_word;
+      word_crc_ok_q <= load_crc_ok;
+      word_format_ok_q <= load_format_ok;
+      word_length_ok_q <= load_length_ok;
     end
   end
 
-  // whether the pad framing took the word under decision as a header
+  // whether the pad framing took the word under decision as a header, and
+  // whether the generator gave it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_opened_q <= 1'b0;
+      word_generated_q <= 1'b0;
     end else if (word_load) begin
-      word_opened_q <= queue_opened;
+      word_opened_q <= load_opened;
+      word_generated_q <= lb_active;
     end
   end
 
@@ -275,7 +339,6 @@ module fr_host (
   reg [PREFIX_W-1:0] fwd_prefix_q;
   reg [FR_GEO_RANK_W-1:0] fwd_rank_q;
   wire trailer_out;
-  wire host_pending;
   wire host_force_unconfigured;
   wire inflight_empty;
   wire drop_advance;
@@ -286,12 +349,15 @@ module fr_host (
   wire packet_is_pattern = (packet_opcode_q == FR_OP_PATTERN);
   wire packet_is_framed = (packet_opcode_q == FR_OP_MASK) || packet_is_pattern ||
       (packet_opcode_q == FR_OP_FLUSH);
-  assign update_stop = host_pending || cap_upd_pending;
+  // A run stops the pads like an update, from the pending start to its end,
+  // and no pad word may reach the head in between.
+  assign update_stop = host_pending || cap_upd_pending || lb_pending || lb_active;
   assign head_idle = (state_q == ST_HEADER) && !word_valid_q;
-  assign head_starved = (state_q != ST_HEADER) && !word_valid_q;
+  assign head_starved = (state_q != ST_HEADER) && !word_valid_q && !lb_active;
   wire [FR_HDR_LEN_W-1:0] words_left_dec = words_left_q - 1'b1;
   wire words_last = (words_left_q == {{(FR_HDR_LEN_W - 1) {1'b0}}, 1'b1});
   wire crc_match = (crc_q == word_data_q[FR_TRL_CRC_LSB+:FR_TRL_CRC_W]);
+  wire crc_good = crc_match || word_generated_q;
   // The release ends the hold in its own cycle.
   wire hold_hit = hold_armed_q && !cap_done && packet_is_pattern && hold_index_q;
   wire hold_next = (ring_index_q + 1'b1 == {{(FR_HDR_LEN_W - HOLD_W) {1'b0}}, geo_hold_word_q});
@@ -331,6 +397,7 @@ module fr_host (
   wire cfg_word_valid = (state_q == ST_CFG_STORE) && word_valid_q;
   wire cfg_done;
   wire cfg_ok;
+  wire cfg_compare;
   wire [FR_FRAME_W_W-1:0] cfg_bits;
   wire [FRAMES_W-1:0] cfg_frames;
   wire [ENABLED_W-1:0] cfg_enabled;
@@ -348,6 +415,7 @@ module fr_host (
       .cfg_word_last   (words_last),
       .geo_done        (cfg_done),
       .geo_ok          (cfg_ok),
+      .geo_compare     (cfg_compare),
       .geo_frame_bits  (cfg_bits),
       .geo_frames      (cfg_frames),
       .geo_enabled     (cfg_enabled),
@@ -540,14 +608,14 @@ module fr_host (
         if (take) begin
           emit = 1'b1;
           emit_eop = 1'b1;
-          emit_commit = crc_match;
+          emit_commit = crc_good;
           emit_data = trailer_word;
-          if (!crc_match) begin
+          if (!crc_good) begin
             drop[FR_DROP_PAYLOAD_CRC] = 1'b1;
             set_resync = packet_is_framed;
           end
-          arm_hold = crc_match && packet_capture_q;
-          clear_counters = crc_match && (packet_opcode_q == FR_OP_CLEAR);
+          arm_hold = crc_good && packet_capture_q;
+          clear_counters = crc_good && (packet_opcode_q == FR_OP_CLEAR);
           state_d = ST_HEADER;
         end
       end
@@ -606,12 +674,16 @@ module fr_host (
   assign word_take = take;
 
   wire trailer_emit = emit && emit_eop;
-  assign head_framed = hunt_end;
+  // Generated headers leave the pad framing alone.
+  assign head_framed = hunt_end && !word_generated_q;
   assign head_single = hunt_single && word_opened_q;
   assign head_length = word_length;
   assign resync_d = (resync_q && !clear_resync && !cfg_accept) || set_resync;
   assign unconfigured_d = (unconfigured_q && !cfg_accept) || set_unconfigured;
-  wire host_quiet_int = head_idle && pad_boundary && update_stop && !hold_armed_q && inflight_empty;
+  assign unconfigured_next = unconfigured_d || host_force_unconfigured;
+  assign compare_next = cfg_accept ? cfg_compare : geo_compare_q;
+  assign head_quiet = head_idle && pad_boundary && !hold_armed_q && inflight_empty && !lb_active;
+  wire host_quiet_int = head_quiet && update_stop;
   wire payload_step = take && (words_left_q != {FR_HDR_LEN_W{1'b0}});
   wire crc_step = (take && (state_q == ST_HEADER)) || payload_step;
 
@@ -640,7 +712,7 @@ module fr_host (
     end else begin
       state_q <= state_d;
       resync_q <= resync_d;
-      unconfigured_q <= unconfigured_d || host_force_unconfigured;
+      unconfigured_q <= unconfigured_next;
 
       if (hunt_start) begin
         hunting_q <= 1'b1;
@@ -745,6 +817,7 @@ module fr_host (
       geo_flush_len_q <= {FLUSH_LEN_W{1'b0}};
       geo_hold_word_q <= {HOLD_W{1'b0}};
       geo_stream_q <= 1'b0;
+      geo_compare_q <= 1'b0;
     end else if (cfg_accept) begin
       geo_bits_q <= cfg_bits;
       geo_frames_q <= cfg_frames;
@@ -754,6 +827,7 @@ module fr_host (
       geo_flush_len_q <= cfg_flush_len;
       geo_hold_word_q <= cfg_hold_word;
       geo_stream_q <= (cfg_bits >= FR_PACE_BITS);
+      geo_compare_q <= cfg_compare;
     end
   end
 
@@ -818,6 +892,8 @@ module fr_host (
       .geo_frame_bits(geo_bits_q),
       .out_valid     (out_valid),
       .out_data      (out_data),
+      .out_sop       (out_sop),
+      .out_eop       (out_eop),
       .cap_start     (cap_start),
       .cap_fault     (cap_fault),
       .trailer_out   (trailer_out)

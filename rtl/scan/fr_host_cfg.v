@@ -1,9 +1,9 @@
 // CONFIG payload checker and host geometry.
 // Every CONFIG payload word is checked against the word rules and folded into
 // the sums the head needs (frame width F, frames per pattern N, enabled count,
-// smallest warm-up count). Once the last word is in, a bit-serial multiply
-// forms the PATTERN length ceil(N x F / 32) and the index of the ring word
-// that a capture hold stops. Results are valid while geo_done is high, which
+// smallest warm-up count, any enabled node in compare mode). Once the last
+// word is in, a bit-serial multiply forms the PATTERN length ceil(N x F / 32)
+// and the index of the ring word that a capture hold stops. Results are valid while geo_done is high, which
 // holds until the next cfg_start.
 module fr_host_cfg (
     clk,
@@ -14,6 +14,7 @@ module fr_host_cfg (
     cfg_word_last,
     geo_done,
     geo_ok,
+    geo_compare,
     geo_frame_bits,
     geo_frames,
     geo_enabled,
@@ -49,6 +50,7 @@ module fr_host_cfg (
 
   output wire geo_done;
   output wire geo_ok;
+  output wire geo_compare;
   output wire [FR_FRAME_W_W-1:0] geo_frame_bits;
   output wire [FRAMES_W-1:0] geo_frames;
   output wire [ENABLED_W-1:0] geo_enabled;
@@ -82,6 +84,7 @@ module fr_host_cfg (
   // stage 1: one word
   reg word_valid_s1;
   reg enabled_s1;
+  reg compare_s1;
   reg bad_s1;
   reg [FR_CFG_W_W-1:0] width_s1;
   reg [FR_CFG_P_W-1:0] warmup_s1;
@@ -98,6 +101,7 @@ module fr_host_cfg (
   always @(posedge clk) begin
     if (cfg_word_valid) begin
       enabled_s1 <= word_en;
+      compare_s1 <= word_cmp;
       bad_s1 <= word_bad;
       width_s1 <= word_width;
       warmup_s1 <= word_warmup;
@@ -107,6 +111,7 @@ module fr_host_cfg (
 
   // stage 2: sums over the enabled nodes
   reg acc_bad_q;
+  reg acc_compare_q;
   reg [FR_FRAME_W_W-1:0] acc_bits_q;
   reg [FRAMES_W-1:0] acc_frames_q;
   reg [ENABLED_W-1:0] acc_enabled_q;
@@ -115,12 +120,14 @@ module fr_host_cfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_bad_q <= 1'b0;
+      acc_compare_q <= 1'b0;
       acc_bits_q <= {FR_FRAME_W_W{1'b0}};
       acc_frames_q <= {FRAMES_W{1'b0}};
       acc_enabled_q <= {ENABLED_W{1'b0}};
       acc_min_warmup_q <= {FR_CFG_P_W{1'b1}};
     end else if (cfg_start) begin
       acc_bad_q <= 1'b0;
+      acc_compare_q <= 1'b0;
       acc_bits_q <= {FR_FRAME_W_W{1'b0}};
       acc_frames_q <= {FRAMES_W{1'b0}};
       acc_enabled_q <= {ENABLED_W{1'b0}};
@@ -128,6 +135,7 @@ module fr_host_cfg (
     end else if (word_valid_s1) begin
       acc_bad_q <= acc_bad_q | bad_s1;
       if (enabled_s1) begin
+        acc_compare_q <= acc_compare_q | compare_s1;
         acc_bits_q <= acc_bits_q + {{(FR_FRAME_W_W - FR_CFG_W_W) {1'b0}}, width_s1};
         acc_enabled_q <= acc_enabled_q + {{(ENABLED_W - 1) {1'b0}}, 1'b1};
         if (frames_s1 > acc_frames_q) acc_frames_q <= frames_s1;
@@ -210,6 +218,7 @@ module fr_host_cfg (
   assign geo_done = geo_done_q;
   assign geo_ok = !acc_bad_q && (acc_enabled_q != {ENABLED_W{1'b0}}) &&
       (pattern_words[WORDS_W-1:FR_HDR_LEN_W] == {(WORDS_W - FR_HDR_LEN_W) {1'b0}});
+  assign geo_compare = acc_compare_q;
   assign geo_frame_bits = acc_bits_q;
   assign geo_frames = acc_frames_q;
   assign geo_enabled = acc_enabled_q;

@@ -16,6 +16,8 @@ module fr_host_tail (
     geo_frame_bits,
     out_valid,
     out_data,
+    out_sop,
+    out_eop,
     cap_start,
     cap_fault,
     trailer_out
@@ -44,6 +46,8 @@ module fr_host_tail (
   // pads
   output wire out_valid;
   output wire [FR_WORD_W-1:0] out_data;
+  output wire out_sop;
+  output wire out_eop;
 
   // capture sequencer
   output wire cap_start;
@@ -269,6 +273,8 @@ module fr_host_tail (
 
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
+  assign out_sop   = out_header_q;
+  assign out_eop   = out_trailer_q;
 
   // The capture starts in the cycle the trailer reaches the tail, which keeps
   // the capture hold at the head a cycle shorter.
