@@ -203,8 +203,11 @@ module fr_lbist (
   assign decide_refuse = decide && !lb_geo_ok;
 
   // An idle write without an action bit loads even when it changes nothing,
-  // which is invisible.
-  assign fields_load = start_accept || (wr_plain && !engaged);
+  // which is invisible. Each clock gate below also opens while rst_n is low,
+  // because a simulator applies an asynchronous reset only on an edge, and a
+  // reset that is low from time zero would otherwise leave these registers
+  // at their initial values.
+  assign fields_load = start_accept || (wr_plain && !engaged) || !rst_n;
 
   fr_cg u_fields_cg (
       .clk        (clk),
@@ -347,7 +350,7 @@ module fr_lbist (
     end
   endgenerate
 
-  assign prpg_load = grant || take_payload;
+  assign prpg_load = grant || take_payload || !rst_n;
 
   fr_cg u_prpg_cg (
       .clk        (clk),
@@ -391,7 +394,7 @@ module fr_lbist (
   assign misr_next = {misr_q[FR_MISR_W-2:0], 1'b0} ^
       (misr_q[FR_MISR_W-1] ? FR_MISR_POLY : {FR_MISR_W{1'b0}}) ^ ret_data;
 
-  assign misr_load = start_accept || ret_payload;
+  assign misr_load = start_accept || ret_payload || !rst_n;
 
   fr_cg u_misr_cg (
       .clk        (clk),
