@@ -4,10 +4,10 @@ import random
 
 import cocotb
 import pytest
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
-from fr_jtag import SEG_LBIST, FrJtag, field
-from fr_pads import ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
+from fr_jtag import SEG_CAP, SEG_LBIST, FrJtag, field
+from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
 from fr_scan_stimulus import x_free_masks
 from model.fr_lbist_model import (
     MISR_DEGREES, MISR_FEEDBACK, PRPG_DEGREES, Prpg, expected_signature, first_failing_pattern, misr, misr_step,
@@ -157,6 +157,7 @@ STATUS_BITS = ("BUSY", "PENDING", "DONE", "PASS", "FAIL", "REFUSED", "ABORTED", 
 STATUS_FIRST = 114
 COMPLETED_FIELD = (122, 16)
 SIGNATURE_FIELD = (138, 32)
+CAP_PENDING = 61
 
 
 def lbist_write(patterns, seed, expected, action=LBIST_START):
@@ -180,10 +181,26 @@ def lbist_configs(rng, num_nodes, widths, enabled, warmup=range(0, 4), shifts=ra
     return configs
 
 
+def x_chain_mask(core, pulses):
+    """Chains that can hold an unknown value after a capture of pulses pulses, taking every AND term as
+    passing it: the X sources, then one step of the capture function's reach per further pulse."""
+    length = core.length
+    unknown = set()
+    for _ in range(pulses):
+        unknown = {(c, i) for c in range(CHAINS) for i in range(length)
+                   if {(c, i), ((c + 1) % CHAINS, (i + 1) % length), ((c + 5) % CHAINS, (i + 3) % length),
+                       ((c + 17) % CHAINS, i)} & unknown} | set(core.x_sources)
+    return CHAIN_MASK & ~sum(1 << c for c in {c for c, _ in unknown})
+
+
 def lbist_masks(model, rng, extra=0):
-    """Masks that block the X chains of every enabled core, and extra further chains of each at random."""
+    """Masks that block every chain of an enabled core that can capture an unknown value under the capture
+    settings, and extra further chains of each at random."""
     masks = []
-    for mask in x_free_masks(model):
+    for node in model.geometry.enabled:
+        domain = node % NUM_DOMAINS
+        pulses = model.domain_pulses[domain] if model.domain_captures[domain] else 0
+        mask = x_chain_mask(model.cores[node], pulses)
         for chain in rng.sample(range(CHAINS), extra):
             mask &= ~(1 << chain)
         masks.append(mask)
@@ -204,6 +221,18 @@ class LbistRuns:
         self.submit(self.model.config_packet(configs))
         self.submit(self.model.mask_packet(lbist_masks(self.model, rng, extra_masked)))
         await self.quiet()
+
+    async def set_capture(self, domains, pulses, settle=1, window=1):
+        """DOMAIN_EN, the pulse count of each domain, SETTLE and WINDOW through the capture segment, applied
+        while the scan path is quiet."""
+        code = sum((count - 1) << (2 * d) for d, count in enumerate(pulses))
+        fields = [(0, 8, settle), (8, 8, window), (40, 4, domains), (44, 8, code)]
+        await self.jtag.write_fields(SEG_CAP, fields, settle=16)
+        seen = await self.jtag.read_seg(SEG_CAP)
+        assert [field(seen, lsb, width) for lsb, width, _ in fields] == [value for _, _, value in fields] \
+            and not field(seen, CAP_PENDING, 1), f"capture segment {seen:016x}"
+        self.model.domain_captures = [bool(domains >> d & 1) for d in range(NUM_DOMAINS)]
+        self.model.domain_pulses = list(pulses)
 
     def plant(self, node, chain, cell, value):
         """Stick one AND term of a core's capture function in the design and the model; None clears it."""
@@ -231,16 +260,24 @@ class LbistRuns:
         offset = sum(len(p.words) for p in self.expected)
         self.expected += outcome.returned
         watch = cocotb.start_soon(self.out_span(offset, len(outcome.words))) if span is not None else None
-        await self.jtag.write_seg(SEG_LBIST, lbist_write(patterns, seed, expected), settle=0)
-        await self.wait_returned(self.run_timeout(outcome))
-        if watch is not None:
+        # TCK runs on after the scan, because the update crosses to clk on TCK edges
+        await self.jtag.write_seg(SEG_LBIST, lbist_write(patterns, seed, expected), settle=16)
+        ended = await self.wait_words(offset + len(outcome.words), self.run_timeout(outcome))
+        if watch is not None and ended:
             span.append(await watch)
+        elif watch is not None:
+            watch.cancel()
+            span.append(None)
         value = await self.jtag.read_seg(SEG_LBIST)
         view = lbist_view(value)
         want = dict.fromkeys(STATUS_BITS, 0)
         want.update(DONE=1, PASS=int(expected == outcome.signature), FAIL=int(expected != outcome.signature),
                     COMPLETED=patterns, SIGNATURE=outcome.signature)
         problems = [f"{name} {view[name]:#x}, model {want[name]:#x}" for name in want if view[name] != want[name]]
+        try:
+            self.check_returned()
+        except AssertionError as error:
+            problems.insert(0, str(error))
         written = [field(value, *f) for f in (PATTERNS_FIELD, SEED_FIELD, EXPECTED_FIELD)]
         if written != [patterns, seed, expected]:
             problems.append(f"PATTERNS, SEED, EXPECTED read {written}")
@@ -250,6 +287,19 @@ class LbistRuns:
         problems += self.check_pad_packets(offset, outcome)
         assert not problems, f"LBIST run of {patterns} patterns, seed {seed:016x}:\n  " + "\n  ".join(problems)
         return outcome, view
+
+    async def wait_words(self, count, timeout):
+        """Wait until count words have returned since the reset, at most timeout cycles.
+
+        The count is read back rather than taken from rx_reached, which a write of rx_target does not update
+        until the next returned word.
+        """
+        target = self._rx_base + count
+        self.pads.rx_target.value = target
+        end = self.cycle + timeout
+        while int(self.pads.rx_count.value) < target and self.cycle < end:
+            await First(RisingEdge(self.pads.rx_reached), Timer(min(500, end - self.cycle) * CLK_PS, unit="ps"))
+        return int(self.pads.rx_count.value) >= target
 
     def check_pad_packets(self, offset, outcome):
         """The returned packets as they left on out_data: generated headers with a zero CRC-8 field, trailers
@@ -274,8 +324,8 @@ class LbistRuns:
         last = first + count - 1
         start = None
         while True:
-            await RisingEdge(self.dut.clk)
-            await ReadOnly()
+            # read between edges, where what the last rising edge stored is settled
+            await FallingEdge(self.dut.clk)
             received = int(pads.rx_count.value)
             if start is None and received > first:
                 start = int(pads.cycle.value)
@@ -294,7 +344,8 @@ class LbistWrapBench(LbistRuns, WrapBench):
 @cocotb.test()
 async def test_lbist_geometries(dut):
     """Runs with random geometry and seeds: frames under 32 bits, repacked and paced; one node of width 1;
-    frames over 128 bits with I above 8 and long warm-ups; mid-size frames with extra chains masked. Every
+    frames over 128 bits with I above 8 and long warm-ups; mid-size frames with extra chains masked; a
+    single pattern; and a run under capture settings with 2 to 4 pulses and one domain left out. Every
     signature equals the model's, and a wrong EXPECTED gives FAIL with the same signature."""
     bench = LbistBench(dut, seed=11)
     await bench.start()
@@ -309,8 +360,13 @@ async def test_lbist_geometries(dut):
         ("mid", [rng.randint(1, 16) for _ in range(6)], sorted(rng.sample(range(nodes), 6)), range(0, 8),
          rng.randint(8, 14), 6),
         ("one pattern", [rng.randint(9, 16) for _ in range(4)], [0, 2, 3, 9], range(0, 4), 1, 0),
+        ("pulses", [rng.randint(1, 16) for _ in range(8)], list(range(0, nodes, 2)), range(0, 4),
+         rng.randint(4, 8), 0),
     ]
     for name, widths, enabled, warmup, patterns, extra in cases:
+        if name == "pulses":
+            # domain 2 left out, so its cores keep the loaded stimulus, and the others pulse 2 to 4 times
+            await bench.set_capture(0b1011, [3, 4, 1, 2], settle=3, window=2)
         configs = lbist_configs(rng, nodes, widths, enabled, warmup)
         await bench.configure(configs, rng, extra)
         geometry = bench.model.geometry
@@ -357,8 +413,9 @@ async def test_lbist_fault_search(dut):
     node, chain, cell, first = pick_fault(model, seed, rng, limit, enabled)
     good = copy.deepcopy(model)
     bench.plant(node, chain, cell, 0)
-    for patterns in range(first, limit + 1):
-        assert first_failing_pattern(good, model, seed, patterns) == first
+    # every run from the first failing pattern on fails, so a search by halving finds it
+    for patterns in range(first + 1, limit + 1):
+        assert expected_signature(good, seed, patterns) != expected_signature(model, seed, patterns)
     dut._log.info(f"core {node}: AND term of chain {chain} cell {cell} stuck at 0, first failing pattern {first}")
 
     low, high = 1, limit
@@ -441,7 +498,8 @@ async def test_lbist_span(dut):
         watch = cocotb.start_soon(bench.out_span(offset, sum(len(p) for p in pads)))
         for words in pads:
             bench.submit(words)
-        await bench.wait_returned(bench.run_timeout(outcome))
+        assert await bench.wait_words(offset + sum(len(p) for p in pads), bench.run_timeout(outcome))
+        bench.check_returned()
         spans.append(await watch)
         await bench.quiet()
         dut._log.info(f"{name}: F {bench.model.geometry.frame}, K {patterns}, span of the run {spans[0]} cycles, "
