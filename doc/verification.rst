@@ -717,6 +717,108 @@ and the cycle of every returned word.
      - the model alone: the specification's 66-input example, the MODE field
        and CONFIG rules, and the fault functions
 
+Logic BIST
+~~~~~~~~~~
+
+The LBIST model (``dv/model/fr_lbist_model.py``) sits on top of the scan
+model. From SEED, PATTERNS and the geometry in effect it builds the K + 2
+packets of a run, with the PRPG words as their payload, and sends them through
+the scan model as good packets, so the decompressors, chains, capture
+functions, compactors and response lag are the ones the scan tests already
+check. It returns each packet as the tail sends it back (the generated header
+with its zero CRC-8 field, and a trailer with the status and a CRC-16 rebuilt
+over the returned words), the MISR over the returned payload words and
+COMPLETED. The MISR also carries which of its bits depend on an unknown
+response bit, and a test fails before the run when any does, because the
+signature would then be undefined.
+
+The model is checked on its own, without a simulator. The PRPG gives the
+specification's SEED 1 example, its words match the bit recurrence, a galois
+Fibonacci LFSR built from the characteristic polynomial gives the same bits,
+and Berlekamp-Massey finds that polynomial in them. Both polynomials are
+primitive in galois, the MISR gives the specification's example, and a MISR
+over 50 random words equals the remainder of their polynomial. A run does not
+depend on earlier chain contents or pending responses when C covers the
+chains, and does depend on them when it does not.
+
+``test_lbist_run.py`` uses the 16-node ``fr_tb`` build of the scan tests and
+the 4-node ``fr_wrap_tb`` build of the wrapper tests, so it adds no simulator
+build. A test sends CONFIG and MASK on the pads and writes START, PATTERNS,
+SEED and EXPECTED through the TAP. Every returned word is compared with the
+model, and then the LBIST segment must read DONE, PASS or FAIL as EXPECTED
+says, COMPLETED of K, the model's SIGNATURE, the write fields as written and
+no other status bit, with ``sts_lbist_busy`` low and ``sts_lbist_fail`` equal
+to FAIL. The masks block every chain that can capture an unknown value. With
+p capture pulses that is the X-source chains and every chain that p - 1 steps
+of the capture function can reach from them, taking each AND term as passing
+the X. Both core models have a planted fault for these tests: ``stuck`` holds
+the AND term of cell ``stuck_position`` of chain ``stuck_chain`` at
+``stuck_value``. It is off by default, and the model plants the same fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_lbist_geometries``
+     - random seeds and geometries with every node's C of 16 to 18: frames of
+       28 bits, repacked and paced, with one node above 8 stimulus bits; one
+       node of width 1; 11 nodes of 9 to 16 bits (F of 134) with warm-ups up
+       to 15 and K of 23; 6 nodes with 6 more chains masked at random; K of
+       1; and 8 nodes in all four domains, three of them taking 2, 3 and 4
+       pulses and the fourth left out. Two of the runs are repeated with one EXPECTED bit
+       flipped and must give FAIL with the same signature
+   * - ``test_lbist_fault_search``
+     - the AND term of one cell stuck at 0, chosen so that the model's first
+       failing pattern is at least 3. The run of 12 patterns fails with the
+       model's signature, and runs with smaller K, judged by PASS and FAIL
+       alone, find the model's first failing pattern by halving. The same
+       run passes once the fault is removed
+   * - ``test_lbist_history``
+     - two runs with one seed, the first after three capture PATTERNs and
+       the second after another geometry, its patterns, the first CONFIG and
+       MASK again and a PATTERN that leaves pending responses. Both give the
+       same signature (design review L3)
+   * - ``test_lbist_span``
+     - a run and the same packets with good CRCs from pads that never gap
+       take the same number of cycles on ``out_data``, from the first
+       returned header to the last returned trailer, for a paced frame and
+       one over 128 bits
+   * - ``test_lbist_inward``
+     - cores A, B and C of ``fr_wrap_tb`` in INWARD mode, A above 8 stimulus
+       bits, with the plain core of node 3. Two runs give the model's
+       signatures, a stuck AND term in A fails as the model says, and the
+       wrapper monitors find no fabric output away from SAFE_OUT in any
+       cycle
+   * - ``test_lbist_model_*``
+     - the model alone, as above
+
+``test_lbist_coverage.py`` gives the stuck-at coverage that logic BIST
+reaches on the sample core, as information with no target. The core sits on
+one node with 8 stimulus bits, a warm-up of 6, C of 16 and 8 outputs, and the
+model runs 4,096 patterns from one seed. The chain contents that its
+decompressor loads for each pattern are fault-simulated with kyupy, and a
+fault counts when the compactor outputs differ for every value of the sensor
+inputs. The mask of a run is fixed, so chain 26, the one the sensor reaches,
+is blocked in every pattern. The same number of purely random loads, judged
+behind the same mask, gives the second column. Aliasing in the MISR is not
+counted. The test took 75 s on one core, most of it kyupy's compilation and
+the first batch of 64 patterns, in which every fault is simulated, so it runs
+in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Patterns
+     - LBIST
+     - Purely random
+   * - 1,024
+     - 95.62 percent
+     - 95.52 percent
+   * - 4,096
+     - 95.68 percent
+     - 95.85 percent
+
 Coverage
 --------
 

@@ -15,7 +15,8 @@ LBIST_SEED = 0x5EED_C0DE_0000_0001
 RANDOM_SEED = 1
 OUTPUTS_CODE = 3
 OUTPUTS = 8
-BATCH = 64
+FIRST_BATCH = 64
+BATCH = 1024
 
 
 def node_config():
@@ -59,25 +60,32 @@ def lbist_loads(patterns, mask):
     return model.loads
 
 
+def batches(count, checkpoints):
+    """A first small batch, in which every fault is simulated, then large ones that end on the checkpoints.
+    A fault costs about twice as much in a batch 16 times larger, so the few faults left go fast."""
+    edges = sorted({FIRST_BATCH, count} | set(range(BATCH, count, BATCH)) | set(checkpoints))
+    return list(zip([0] + edges[:-1], edges))
+
+
 def fault_coverage(core, patterns, mask, checkpoints):
     """Faults detected at the compactor outputs behind the fixed chain mask, after each checkpoint count."""
     import fr_atpg
 
-    simulator = fr_atpg.FaultSimulator(core, BATCH)
+    simulators = {}
     observed = np.array([mask >> c & 1 for c in range(CHAINS)], dtype=np.uint8)
     left = list(core.faults)
     found = {}
-    for start in range(0, len(patterns), BATCH):
-        batch = patterns[start:start + BATCH]
-        simulator.load(batch)
+    for start, end in batches(len(patterns), checkpoints):
+        size = FIRST_BATCH if end - start <= FIRST_BATCH else BATCH
+        simulator = simulators.setdefault(size, fr_atpg.FaultSimulator(core, size))
+        simulator.load(patterns[start:end])
         # the mask of a run is fixed, so it must cover every chain that captured an unknown value
         assert not np.any(observed[:, None] & (1 - simulator.masks.T)), "an unknown capture passes the mask"
-        fixed = np.repeat(np.repeat(observed[:, None], len(batch), axis=1), simulator.cases, axis=1)
+        fixed = np.repeat(np.repeat(observed[:, None], end - start, axis=1), simulator.cases, axis=1)
         simulator.masks_packed = simulator._pack(fixed)
         left = [fault for fault in left if not simulator.detect(fault, OUTPUTS)[1].any()]
-        count = start + len(batch)
-        if count in checkpoints:
-            found[count] = len(core.faults) - len(left)
+        if end in checkpoints:
+            found[end] = len(core.faults) - len(left)
     return found
 
 

@@ -318,19 +318,33 @@ class LbistRuns:
         return problems
 
     async def out_span(self, offset, count):
-        """Cycles from returned word offset to word offset + count - 1, watched at every clk edge."""
+        """Watch returned words offset to offset + count - 1 at every clk cycle. Returns the cycles from the
+        first to the last, the cycles among them with in_ready high and with sts_lbist_busy low, and the
+        cycles after the last until sts_lbist_busy reads low (up to 8)."""
+        dut = self.dut
         pads = self.pads
         first = self._rx_base + offset
         last = first + count - 1
         start = None
+        watch = {"ready high": 0, "busy low": 0}
         while True:
             # read between edges, where what the last rising edge stored is settled
-            await FallingEdge(self.dut.clk)
+            await FallingEdge(dut.clk)
             received = int(pads.rx_count.value)
             if start is None and received > first:
                 start = int(pads.cycle.value)
             if received > last:
-                return int(pads.cycle.value) - start
+                break
+            if start is not None:
+                watch["ready high"] += to_int(dut.in_ready) != 0
+                watch["busy low"] += to_int(dut.sts_lbist_busy) != 1
+        watch["span"] = int(pads.cycle.value) - start
+        for lag in range(9):
+            if to_int(dut.sts_lbist_busy) == 0:
+                break
+            await FallingEdge(dut.clk)
+        watch["busy lag"] = lag
+        return watch
 
 
 class LbistBench(LbistRuns, ScanBench):
@@ -360,7 +374,7 @@ async def test_lbist_geometries(dut):
         ("mid", [rng.randint(1, 16) for _ in range(6)], sorted(rng.sample(range(nodes), 6)), range(0, 8),
          rng.randint(8, 14), 6),
         ("one pattern", [rng.randint(9, 16) for _ in range(4)], [0, 2, 3, 9], range(0, 4), 1, 0),
-        ("pulses", [rng.randint(1, 16) for _ in range(8)], list(range(0, nodes, 2)), range(0, 4),
+        ("pulses", [rng.randint(1, 16) for _ in range(8)], [1, 2, 4, 7, 8, 11, 13, 14], range(0, 4),
          rng.randint(4, 8), 0),
     ]
     for name, widths, enabled, warmup, patterns, extra in cases:
@@ -479,7 +493,8 @@ async def test_lbist_history(dut):
 @cocotb.test()
 async def test_lbist_span(dut):
     """A run takes as long on out_data, from its first returned header to its last returned trailer, as the
-    same packets with good CRCs sent from pads that never gap; for a paced frame and one over 128 bits."""
+    same packets with good CRCs sent from pads that never gap; for a paced frame and one over 128 bits.
+    Through the run in_ready stays low and sts_lbist_busy high, and it falls within 2 cycles of the end."""
     bench = LbistBench(dut, seed=14)
     await bench.start()
     rng = random.Random(14)
@@ -502,9 +517,19 @@ async def test_lbist_span(dut):
         bench.check_returned()
         spans.append(await watch)
         await bench.quiet()
-        dut._log.info(f"{name}: F {bench.model.geometry.frame}, K {patterns}, span of the run {spans[0]} cycles, "
-                      f"from the pads {spans[1]}")
-        assert spans[0] == spans[1], f"{name}: run {spans[0]} cycles on out_data, pad stream {spans[1]}"
+        run_watch, pad_watch = spans
+        dut._log.info(f"{name}: F {bench.model.geometry.frame}, K {patterns}, span of the run "
+                      f"{run_watch['span']} cycles, from the pads {pad_watch['span']}; sts_lbist_busy low "
+                      f"{run_watch['busy lag']} cycles after the last trailer was logged")
+        assert run_watch["span"] == pad_watch["span"], \
+            f"{name}: run {run_watch['span']} cycles on out_data, pad stream {pad_watch['span']}"
+        assert run_watch["ready high"] == 0 and run_watch["busy low"] == 0, \
+            f"{name}: during the run in_ready high {run_watch['ready high']} cycles, sts_lbist_busy low " \
+            f"{run_watch['busy low']} cycles"
+        assert run_watch["busy lag"] <= 2, \
+            f"{name}: sts_lbist_busy still high {run_watch['busy lag']} cycles after the last trailer"
+        assert pad_watch["busy low"] == pad_watch["span"] and pad_watch["busy lag"] == 0, \
+            f"{name}: sts_lbist_busy high during the pad stream"
     bench.check_cores()
     bench.check_timing()
 
