@@ -766,8 +766,8 @@ the AND term of cell ``stuck_position`` of chain ``stuck_chain`` at
        node of width 1; 11 nodes of 9 to 16 bits (F of 134) with warm-ups up
        to 15 and K of 23; 6 nodes with 6 more chains masked at random; K of
        1; and 8 nodes in all four domains, three of them taking 2, 3 and 4
-       pulses and the fourth left out. Two of the runs are repeated with one EXPECTED bit
-       flipped and must give FAIL with the same signature
+       pulses and the fourth left out. Two of the runs are repeated with one
+       EXPECTED bit flipped and must give FAIL with the same signature
    * - ``test_lbist_fault_search``
      - the AND term of one cell stuck at 0, chosen so that the model's first
        failing pattern is at least 3. The run of 12 patterns fails with the
@@ -783,7 +783,9 @@ the AND term of cell ``stuck_position`` of chain ``stuck_chain`` at
      - a run and the same packets with good CRCs from pads that never gap
        take the same number of cycles on ``out_data``, from the first
        returned header to the last returned trailer, for a paced frame and
-       one over 128 bits
+       one over 128 bits. Through the run ``in_ready`` stays low and
+       ``sts_lbist_busy`` high, and the pin must fall within two cycles of
+       the last trailer
    * - ``test_lbist_inward``
      - cores A, B and C of ``fr_wrap_tb`` in INWARD mode, A above 8 stimulus
        bits, with the plain core of node 3. Two runs give the model's
