@@ -140,6 +140,10 @@ module fr_lbist (
   reg [FR_LB_PATTERNS_W-1:0] remaining_q;
   reg [FR_HDR_LEN_W-1:0] count_q;
   reg [FR_PRPG_W-1:0] prpg_q;
+  reg prpg_behind_q;
+  wire sel_header;
+  wire sel_low;
+  wire sel_high;
   reg [PHASE_W-1:0] phase_next;
   wire take;
   wire take_header;
@@ -350,7 +354,15 @@ module fr_lbist (
     end
   endgenerate
 
-  assign prpg_load = grant || take_payload || !rst_n;
+  // The PRPG advances in the cycle after its word is taken, so that its gate
+  // enable comes from a flop and not from the head's pop, which arrives late.
+  // Until it has caught up, the word due is its upper half.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prpg_behind_q <= 1'b0;
+    else prpg_behind_q <= take_payload;
+  end
+
+  assign prpg_load = grant || prpg_behind_q || !rst_n;
 
   fr_cg u_prpg_cg (
       .clk        (clk),
@@ -372,9 +384,14 @@ module fr_lbist (
       {FR_HDR_FLAGS_W{1'b0}};
   assign header_word = {header_op, header_flags, header_len, {FR_HDR_CRC_W{1'b0}}};
 
+  // one-hot word selects, decoded once for all 32 bits
+  assign sel_header = (phase_q == PHASE_HEADER);
+  assign sel_low = (phase_q == PHASE_PAYLOAD) && !prpg_behind_q;
+  assign sel_high = (phase_q == PHASE_PAYLOAD) && prpg_behind_q;
+
   assign lb_valid = (phase_q != PHASE_IDLE);
-  assign lb_data = (phase_q == PHASE_PAYLOAD) ? prpg_q[FR_WORD_W-1:0] :
-      (phase_q == PHASE_HEADER) ? header_word : {FR_WORD_W{1'b0}};
+  assign lb_data = ({FR_WORD_W{sel_header}} & header_word) |
+      ({FR_WORD_W{sel_low}} & prpg_q[HALF_W-1:0]) | ({FR_WORD_W{sel_high}} & prpg_q[FR_PRPG_W-1:HALF_W]);
 
   // returned words
   assign ret_payload = busy_q && ret_valid && !ret_sop && !ret_eop;
