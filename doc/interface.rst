@@ -1103,7 +1103,10 @@ stored, if PATTERNS or SEED in that update is zero or a start is already
 pending or running. Otherwise it stores the write fields, clears DONE, PASS,
 FAIL, REFUSED, ABORTED, CAP_FAULT, COMPLETED and SIGNATURE, and sets PENDING.
 
-A pending start waits for the same quiet point as a host update (see TCK
+Queued segment updates cross lowest index first, so when one scan writes the
+host or capture segment together with the LBIST segment, those updates reach
+the ``clk`` side before the START. A pending start waits for the same quiet
+point as a host update (see TCK
 updates of the host and capture segments): the head stops taking pad words at
 the next packet boundary on the pads, and the start is decided in the first
 cycle in which the pads and the head are at a boundary with ``in_ready``
@@ -1148,7 +1151,8 @@ FAIL and DONE stay low, and SIGNATURE and COMPLETED keep what the returned
 words gave. The nodes may then hold pending responses, which the tester's next
 pattern set discards with a discard-unload PATTERN, as after any lost
 pattern. An update with ABORT stores none of its fields and never starts a
-run. With no start pending or running it changes nothing but REFUSED, which
+run, also when START is set in it, so START and ABORT together act as ABORT
+alone. With no start pending or running it changes nothing but REFUSED, which
 it clears.
 
 While a start is pending or a run is going, an update without an action bit
@@ -2182,6 +2186,9 @@ Requests that meet
    * - Host or capture update during a run
      - Waits with PENDING set and is applied at the first quiet point after
        the run.
+   * - START and ABORT in one LBIST update
+     - Acts as ABORT alone: nothing is stored, no run starts, a pending start
+       is withdrawn or a run ends, and with neither REFUSED is cleared.
    * - START, or any update other than ABORT that changes a field, while a
        start is pending or a run is going
      - Refused whole, REFUSED set. An update without an action bit that
