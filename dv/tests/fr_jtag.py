@@ -49,6 +49,23 @@ ACTION_BITS = {
 }
 
 
+# LBIST segment: action bits, write fields as (lsb, width), read bits
+LBIST_START = 0
+LBIST_ABORT = 1
+LBIST_PATTERNS = (2, 16)
+LBIST_SEED = (18, 64)
+LBIST_EXPECTED = (82, 32)
+LBIST_FIELDS = (1 << 114) - 4
+LBIST_FLAGS = ("BUSY", "PENDING", "DONE", "PASS", "FAIL", "REFUSED", "ABORTED", "CAP_FAULT")
+LBIST_FLAGS_LSB = 114
+LBIST_COMPLETED = (122, 16)
+LBIST_SIGNATURE = (138, 32)
+
+# top segment bits that follow the LBIST segment
+TOP_LBIST_BUSY = 23
+TOP_LBIST_FAIL = 24
+
+
 def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
@@ -56,6 +73,23 @@ def field(value, lsb, width):
 def set_field(value, lsb, width, new):
     mask = ((1 << width) - 1) << lsb
     return (value & ~mask) | ((new << lsb) & mask)
+
+
+def lbist_value(patterns=0, seed=0, expected=0, start=False, abort=False):
+    """Write bits of an LBIST segment update."""
+    value = set_field(0, *LBIST_PATTERNS, patterns)
+    value = set_field(value, *LBIST_SEED, seed)
+    value = set_field(value, *LBIST_EXPECTED, expected)
+    return value | int(start) << LBIST_START | int(abort) << LBIST_ABORT
+
+
+def lbist_status(value):
+    """Named fields of an LBIST segment read: the flags as 0 or 1, COMPLETED, SIGNATURE and the write fields."""
+    status = {name: value >> (LBIST_FLAGS_LSB + index) & 1 for index, name in enumerate(LBIST_FLAGS)}
+    status["COMPLETED"] = field(value, *LBIST_COMPLETED)
+    status["SIGNATURE"] = field(value, *LBIST_SIGNATURE)
+    status["fields"] = value & LBIST_FIELDS
+    return status
 
 
 def reset_write_fields(seg):
