@@ -35,11 +35,11 @@ NEXT = {
 }
 
 # segments, numbered from the TDO end
-TOP, HOST, CAP, MBIST, BIRA, FUSE = range(6)
-NUM_SEGS = 6
-SEG_BITS = {TOP: 32, HOST: 64, CAP: 64, MBIST: 96, BIRA: 96, FUSE: 64}
-WRITE_BITS = {TOP: 1, HOST: 2, CAP: 53, MBIST: 62, BIRA: 4, FUSE: 14}
-SEG_NAMES = ["top", "host", "capture", "MBIST", "BIRA", "fuse"]
+TOP, HOST, CAP, MBIST, BIRA, FUSE, LBIST = range(7)
+NUM_SEGS = 7
+SEG_BITS = {TOP: 32, HOST: 64, CAP: 64, MBIST: 96, BIRA: 96, FUSE: 64, LBIST: 176}
+WRITE_BITS = {TOP: 1, HOST: 2, CAP: 53, MBIST: 62, BIRA: 4, FUSE: 14, LBIST: 114}
+SEG_NAMES = ["top", "host", "capture", "MBIST", "BIRA", "fuse", "LBIST"]
 
 # capture segment write fields as (lsb, width, reset value)
 CAP_FIELDS = {"SETTLE": (0, 8, 1), "WINDOW": (8, 8, 1), "TIMEOUT": (16, 12, 100), "RELEASE": (28, 12, 100),
@@ -54,6 +54,16 @@ SENSE_RESET = 2
 MB_START = 0
 MB_INS_WRITE = 5
 MB_BG_WRITE = 26
+
+# LBIST segment. The stress sets START only with PATTERNS or SEED at zero, which is refused as it
+# arrives, so no start is ever pending and every status bit but REFUSED stays low.
+LB_START = 0
+LB_ABORT = 1
+LB_PATTERNS = (2, 16)
+LB_SEED = (18, 64)
+LB_EXPECTED = (82, 32)
+LB_FIELD_MASK = (1 << 114) - 4
+LB_REFUSED = 119
 
 # The capture segment is a shadow register: its fields read back the values last written, pending or in
 # effect, and an update is ignored only when it sets no action and writes exactly what they read back.
@@ -178,7 +188,7 @@ STATE_KEYS = ("reset_view", "upd", "delivered", "seen_reset", "repair_done", "mb
               "fuse_busy", "full", "prog_err", "fuse_refused", "cap_fields", "cap_pending", "host_pending",
               "counters", "configured", "resync", "repairs", "changed", "flags", "array", "mem_fail", "mb_fail",
               "run_next", "stage", "prog_next", "image_busy", "cap_busy", "cap_timeout", "cap_dead", "cap_held",
-              "cap_clear_wait", "runs")
+              "cap_clear_wait", "runs", "lb_fields", "lb_refused")
 
 
 def reset_state(array=0, runs=0):
@@ -191,7 +201,7 @@ def reset_state(array=0, runs=0):
         "repairs": (0,) * NUM_MEMS, "changed": (0,) * NUM_MEMS, "flags": (0,) * NUM_MEMS, "array": array,
         "mem_fail": (0,) * NUM_MEMS, "mb_fail": 0, "run_next": None, "stage": 0, "prog_next": None,
         "image_busy": True, "cap_busy": 0, "cap_timeout": 0, "cap_dead": 0, "cap_held": 0, "cap_clear_wait": 0,
-        "runs": runs,
+        "runs": runs, "lb_fields": 0, "lb_refused": 0,
     }
 
 
@@ -213,6 +223,8 @@ def write_fields(state, seg):
         return state["mem_sel"]
     if seg == FUSE:
         return state["pulse"] << 2 | state["sense"] << 10
+    if seg == LBIST:
+        return state["lb_fields"]
     return 0
 
 
@@ -328,6 +340,8 @@ def view(state, seg, traffic, capture_traffic=False):
     if seg == BIRA:
         value, unknown = image_view(s, BIRA)
         return value | write_fields(s, BIRA), unknown
+    if seg == LBIST:
+        return write_fields(s, LBIST) | s["lb_refused"] << LB_REFUSED, 0
     value = write_fields(s, FUSE) | s["fuse_busy"] << 14 | s["full"] << 15 | s["prog_err"] << 16 \
         | s["fuse_refused"] << 17 | s["repair_done"] << 18
     extra, unknown = image_view(s, FUSE)
@@ -445,6 +459,21 @@ def deliver(world, seg, value, context):
                         events = ("reload_end",)
                 if events:
                     chains["fuse"] = events
+    elif seg == LBIST:
+        start, abort = value >> LB_START & 1, value >> LB_ABORT & 1
+        fields = value & LB_FIELD_MASK
+        if start and abort:
+            # the specification leaves open which of the two decides such an update's REFUSED
+            raise PlanRejected("LBIST update with both START and ABORT")
+        if start:
+            if bits(value, *LB_PATTERNS) and bits(value, *LB_SEED):
+                raise PlanRejected("LBIST START that would be accepted")
+            s["lb_refused"] = 1
+        elif abort:
+            s["lb_refused"] = 0
+        elif fields != s["lb_fields"]:
+            s["lb_fields"] = fields
+            s["lb_refused"] = 0
     return World(s, world.queue[1:], chains, world.captured)
 
 
@@ -873,6 +902,8 @@ class TapModel:
             and s["cap_pending"] is not None and s["cap_pending"] & CAP_FIELD_MASK != s["cap_fields"],
             "MBIST REFUSED read": lambda s: opened >> MBIST & 1 and s["mb_refused"],
             "fuse REFUSED read": lambda s: opened >> FUSE & 1 and s["fuse_refused"],
+            "LBIST REFUSED read": lambda s: opened >> LBIST & 1 and s["lb_refused"],
+            "LBIST fields read back": lambda s: opened >> LBIST & 1 and s["lb_fields"] and not s["reset_view"],
             "MBIST BUSY read": lambda s: opened >> TOP & 1 and s["mb_busy"],
             "repair-done low read": lambda s: opened >> TOP & 1 and not s["repair_done"] and not s["reset_view"],
         }
@@ -1369,6 +1400,17 @@ class TapStress:
             value |= int(rng.random() < 0.15) | int(rng.random() < 0.15) << 1
             if value & 1 and any(state["changed"]) and bits(value, 2, 8) not in memory.PULSE_BURNS:
                 value = put(value, 2, 8, rng.choice(memory.PULSE_BURNS))
+        elif seg == LBIST:
+            for lsb, width in (LB_PATTERNS, LB_SEED, LB_EXPECTED):
+                if rng.random() < 0.4:
+                    value = put(value, lsb, width, rng.choice([0, rng.getrandbits(width)]))
+            draw = rng.random()
+            if draw < 0.15:
+                value |= 1 << LB_ABORT
+            elif draw < 0.35:
+                # a START that is refused as it arrives
+                zeroed = rng.choice([LB_PATTERNS, LB_SEED])
+                value = put(value, *zeroed, 0) | 1 << LB_START
         return value
 
     def segnet_vector(self, writes, next_open):
@@ -2213,6 +2255,40 @@ class TapStress:
             if len(delivered) == 1:
                 self.count(f"queued updates replaced: {sent + reads - delivered.pop()}")
 
+    async def op_lbist(self):
+        """New LBIST fields, then a START with PATTERNS or SEED at zero, which is refused as it arrives and
+        stores nothing, then ABORT or a field write, either of which clears REFUSED; each read back."""
+        rng = self.rng
+        await self.wait_settled()
+        want = self.model.open | 1 << LBIST | (1 << TOP if rng.random() < 0.5 else 0)
+        if self.model.open != want:
+            if not await self.segnet_scan(writes={}, next_open=want, exact=True):
+                return
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        for lsb, width in (LB_PATTERNS, LB_SEED, LB_EXPECTED):
+            writes[LBIST] = put(writes[LBIST], lsb, width, rng.getrandbits(width))
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            return
+        await self.wait_settled()
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        value = put(writes[LBIST], *rng.choice([LB_PATTERNS, LB_SEED]), 0)
+        writes[LBIST] = put(value, *LB_EXPECTED, rng.getrandbits(32)) | 1 << LB_START
+        if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            return
+        self.count("LBIST START refused as it arrives")
+        await self.wait_settled()
+        state = self.any_world().state
+        writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+        if rng.random() < 0.5:
+            writes[LBIST] |= 1 << LB_ABORT
+        else:
+            writes[LBIST] = put(writes[LBIST], *LB_EXPECTED, rng.getrandbits(32))
+        if await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+            await self.wait_settled()
+            await self.segnet_scan(writes={}, next_open=self.model.open, exact=True)
+
     async def op_check(self):
         """Everything settled, then a scan of every segment reads exactly the model."""
         await self.wait_settled()
@@ -2237,7 +2313,8 @@ class TapStress:
         dut = self.dut
         pins = (("sts_repair_done", lambda s: s["repair_done"]), ("sts_mbist_busy", lambda s: s["mb_busy"]),
                 ("sts_mbist_fail", lambda s: s["mb_fail"]),
-                ("sts_cap_fault", lambda s: int(bool(s["cap_timeout"] or s["cap_dead"]))))
+                ("sts_cap_fault", lambda s: int(bool(s["cap_timeout"] or s["cap_dead"]))),
+                ("sts_lbist_busy", lambda s: 0), ("sts_lbist_fail", lambda s: 0))
         for name, get in pins:
             values = {get(world.state) for world in self.model.worlds}
             seen = to_int(getattr(dut, name))
@@ -2254,11 +2331,13 @@ class TapStress:
             (self.op_clk_reset, 6), (self.op_traffic, 6), (self.op_deferred, 6), (self.op_mbist_run, 8),
             (self.op_reload, 4), (self.op_check, 6), (self.op_queue_meet, 5),
         ]
-        operations += [(self.op_faults, 2), (self.op_capture, 1), (self.op_chain_read, 2), (self.op_program, 2)]
+        operations += [(self.op_faults, 2), (self.op_capture, 1), (self.op_chain_read, 2), (self.op_program, 2),
+                       (self.op_lbist, 2)]
         # every seed runs the memory, capture and burst cases at least this often
-        forced = {2: self.op_faults, 6: self.op_traffic, 9: self.op_capture, 13: self.op_chain_read,
-                  18: self.op_program, 22: self.op_traffic, 24: self.op_chain_read, 27: self.op_faults,
-                  30: self.op_capture, 33: self.op_chain_read, 36: self.op_program, 40: self.op_traffic}
+        forced = {2: self.op_faults, 4: self.op_lbist, 6: self.op_traffic, 9: self.op_capture,
+                  13: self.op_chain_read, 18: self.op_program, 20: self.op_lbist, 22: self.op_traffic,
+                  24: self.op_chain_read, 27: self.op_faults, 30: self.op_capture, 33: self.op_chain_read,
+                  36: self.op_program, 40: self.op_traffic}
         weights = [w for _, w in operations]
         for number in range(self.operations):
             operation = forced.get(number) or rng.choices([o for o, _ in operations], weights)[0]
