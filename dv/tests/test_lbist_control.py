@@ -190,9 +190,9 @@ def lbist_configs(rng, bench):
                           warmup=rng.randint(0, 3), enable=1.0)
 
 
-async def configure_head(bench, rng, pulses=(1,) * NUM_DOMAINS):
+async def configure_head(bench, rng, pulses=(1,) * NUM_DOMAINS, configs=None):
     model = bench.model
-    bench.submit(model.config_packet(lbist_configs(rng, bench)))
+    bench.submit(model.config_packet(configs or lbist_configs(rng, bench)))
     bench.submit(model.mask_packet(run_masks(model, pulses)))
     await bench.quiet()
 
@@ -318,6 +318,79 @@ async def test_start_during_config(dut):
     bench.check_cores()
     bench.check_timing()
     assert not problems, "START during a CONFIG:\n  " + "\n  ".join(problems)
+
+
+@cocotb.test()
+async def test_start_meets_config_header(dut):
+    """A START crossing to clk while the header of a CONFIG with a bad CRC-16 is offered on the pads, swept
+    over the cycles around the crossing. A header taken before the decision is decided first, so the start
+    is refused; a header held back waits for the run, which goes on the old configuration. Every trial must
+    be one or the other, the sweep must see both, and a good CONFIG and MASK behind each trial restore the
+    head."""
+    bench, jtag, rng, watch = await setup(dut, 211)
+    configs = list(bench.model.geometry.configs)
+    await jtag.open(1 << SEG_LBIST)
+    layout_offset = 7
+    problems = []
+    outcomes = []
+    previous = None
+    for delay in list(range(12, 40)) + [rng.randint(0, 47) for _ in range(4)]:
+        model = bench.model
+        plan = RunPlan(model, random_seed(rng), 1)
+        bad = model.config_packet(configs)
+        bad[1] ^= 1 << rng.randrange(32)
+        first = bench.queue.stop
+        vector, length = jtag.segnet_vector({SEG_LBIST: plan.start()})
+        tms, tdi = jtag.ir_sequence(IR_SEGNET)
+        dr_tms, dr_tdi, shift_edge, update_edge = jtag.dr_sequence(length, vector)
+        shift_edge += len(tms)
+        update_edge += len(tms)
+        tms += dr_tms + [0] * 16
+        tdi += dr_tdi + [0] * 16
+
+        async def offer(wait_ps):
+            await Timer(wait_ps, unit="ps")
+            bench.submit(bad, model=False)
+
+        def at_rise(index):
+            if index == update_edge:
+                cocotb.start_soon(offer(delay * CLK_PS + rng.randrange(1, CLK_PS)))
+
+        runs = len(watch.rises)
+        tdo = await jtag.bitbang(tms, tdi, at_rise)
+        jtag.synced_idle()
+        captured = sum((tdo[shift_edge + k] or 0) << k for k in range(length))
+        if previous is not None:
+            status = lbist_status(captured >> layout_offset)
+            want = dict(DONE=1, PASS=1, REFUSED=0) if previous else dict(DONE=0, PASS=0, REFUSED=1)
+            problems += flag_problems(status, f"delay {outcomes[-1][0]} read in the next trial", BUSY=0,
+                                      PENDING=0, **want)
+        await bench.quiet(check=False)
+        granted = len(watch.rises) > runs
+        header = bench.accepted[first]
+        if granted:
+            if watch.falls[-1] > header:
+                problems.append(f"delay {delay}: the CONFIG header was taken in cycle {header}, inside the run "
+                                f"from {watch.rises[-1]} to {watch.falls[-1]}")
+            commit(bench, plan)
+        bench.expected += bench.model.feed(bad)
+        outcomes.append((delay, granted))
+        previous = granted
+        await configure_head(bench, rng, configs=configs)
+    bench.check_returned()
+    seen = lbist_status((await jtag.segnet())[SEG_LBIST])
+    problems += flag_problems(seen, "after the last trial", BUSY=0, PENDING=0, REFUSED=int(not previous))
+    dut._log.info(f"(delay, granted) per trial: {outcomes}")
+    refused = [delay for delay, granted in outcomes if not granted]
+    granted = [delay for delay, granted in outcomes if granted]
+    if not refused or not granted:
+        problems.append("stimulus: the sweep did not reach both orders")
+    elif max(refused) > min(granted) + 1:
+        problems.append(f"headers offered up to delay {max(refused)} were decided before the start, but one at "
+                        f"delay {min(granted)} waited for the run")
+    bench.check_cores()
+    bench.check_timing()
+    assert not problems, "START meeting a CONFIG header:\n  " + "\n  ".join(problems[:12])
 
 
 @cocotb.test()
@@ -651,6 +724,10 @@ async def test_updates_and_pads_wait_for_run(dut):
     if (field(seen[SEG_TOP], TOP_PENDING, 1), field(seen[SEG_HOST], HOST_PENDING, 1),
             field(seen[SEG_CAP], CAP_PENDING, 1)) != (0, 0, 0):
         problems.append("PENDING still set after the run")
+    during = sorted({count for cycle, _, count in bench.request_log[:first_request]
+                     if watch.rises[0] <= cycle < watch.falls[0]})
+    if during != [1]:
+        problems.append(f"captures of the run used pulse counts {during}, expected the old count 1")
     later = sorted({(domain, count) for _, domain, count in bench.request_log[first_request:]})
     if later != [(d, new_pulses[d]) for d in range(NUM_DOMAINS)]:
         problems.append(f"captures after the run used (domain, pulses) {later}, expected {new_pulses}")
