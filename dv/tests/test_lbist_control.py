@@ -861,6 +861,8 @@ async def test_resets_in_run(dut):
     await watch.begun(2)
     await bench.cycles(rng.randint(200, 2000))
     await FallingEdge(dut.clk)
+    if not watch.busy:
+        problems.append("stimulus: the run ended before rst_n")
     bench.assert_reset()
     await Timer(CLK_PS // 4, unit="ps")
     await ReadOnly()
