@@ -393,7 +393,9 @@ generator builds no CRC (L5).
      - Meaning
    * - ``tap_wr_valid[6]``, ``tap_wr_data[113:0]``
      - ``fr_tap``, ``fr_lbist``
-     - LBIST segment update, one cycle
+     - LBIST segment update, one cycle; the crossing holds ``tap_wr_data``
+       until the next update, and ``fr_lbist`` decodes the update a cycle
+       later from the held data
    * - ``seg_lbist_rd[175:0]``
      - ``fr_lbist``, ``fr_tap``
      - LBIST segment read view
@@ -419,12 +421,13 @@ generator builds no CRC (L5).
        good and holds host and capture updates
    * - ``lb_valid``, ``lb_data[31:0]``
      - ``fr_lbist``, ``fr_host``
-     - next generated word, from flops
+     - next generated word, an AND-OR of flops and of the length inputs
    * - ``lb_pop``
      - ``fr_host``, ``fr_lbist``
      - the head takes ``lb_data`` in this cycle
    * - ``out_valid``, ``out_data``, ``out_sop``, ``out_eop``
-     - ``fr_host``, ``fr_lbist``
+     - ``fr_host``, ``fr_lbist`` (ports ``ret_valid``, ``ret_data``,
+       ``ret_sop``, ``ret_eop``)
      - words leaving on the pads, with header and trailer marks
    * - ``cap_fault``
      - ``fr_cap``, ``fr_lbist``

@@ -1152,8 +1152,10 @@ words gave. The nodes may then hold pending responses, which the tester's next
 pattern set discards with a discard-unload PATTERN, as after any lost
 pattern. An update with ABORT stores none of its fields and never starts a
 run, also when START is set in it, so START and ABORT together act as ABORT
-alone. With no start pending or running it changes nothing but REFUSED, which
-it clears.
+alone. Every ABORT clears REFUSED, and with no start pending or running it
+changes nothing else. An ABORT that reaches the ``clk`` side in the cycle in
+which a pending start would be decided withdraws it, and one that comes after
+the last packet was sent still ends the run with ABORTED instead of DONE.
 
 While a start is pending or a run is going, an update without an action bit
 that writes exactly the values that PATTERNS, SEED and EXPECTED read back is
