@@ -548,6 +548,64 @@ counter, UNCONFIGURED, RESYNC and PENDING bit and the compare results are
 checked against the model. ``test_hunt_hides_lost_header`` and
 ``test_hunt_drops_alias`` are the smallest streams of the C22 and C17 cases.
 
+``test_scan_compare_stress.py`` runs compare-mode pattern sets on the 16-node
+build (seeds 1 to 4, 10 sets each) and puts bit errors into the set's own
+packets while the tester streams them, the recovery case of design review R3
+at scale. A set has 4 to 7 PATTERNs, most of them with capture and some
+unload-only. Its MASK opens the X-source chains of every compare core, and
+the expected and mask fields come from a defect-free copy of the model, so a
+good PATTERN never cares for an unknown response bit. A hit PATTERN mostly
+gets a burst in its compare fields. Every slot that holds an unknown response
+bit then cares for it with a random expected bit, and one slot with a known
+pending response expects the wrong value, so a compare committed by mistake
+would set a sticky fail. A payload error keeps the tester's trailer. A trailer
+error recomputes the CRC-16 over the changed payload and then flips 1 to 3 of
+its bits. Payload and trailer errors take turns, and about one hit in seven is
+a single bit flip instead. PATTERNs are hit mostly when the compare cores hold
+unknown cells or responses that they unload. CONFIG, MASK, FLUSH and
+discard-unload PATTERNs are hit too, and any packet can take a header CRC-8
+error, which leaves the head unconfigured. Eight hits at most go into a set.
+
+Up to three packets of the set are on the pads behind a hit one before the
+tester learns of the loss. The head skips them in resync or while
+unconfigured, or drops them in its hunt, so the packets lost ahead of the
+recovery's CONFIG or discard-unload PATTERN are the tester's own. The tester
+then sends a STATUS and recovers as in ``test_scan_stress.py``. A CLEAR starts
+each set, so the sticky fail and its pattern and shift numbers in every
+returned STATUS belong to the set. Every third set has a defect in one cell of
+an open chain of a compare core, chosen so that the set sent without errors
+shows it. A set without a defect must end with no sticky fail in the model,
+and one with a defect with a fail in that node alone. Returned words, chains,
+drop counters, head state and ``sts_scan_fail`` are checked against the model
+as in the scan stress. Each seed prints its counts and fails below these
+floors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count per seed
+     - Floor
+   * - corrupted PATTERNs (CRC-16 errors, discard-unload ones not counted)
+     - 30
+   * - corrupted PATTERNs of each kind (payload or trailer error, with or
+       without capture)
+     - 4
+   * - corrupted PATTERNs whose mask fields care for an unknown response bit
+     - 25, and more than half
+   * - corrupted PATTERNs whose compares fail on known bits if committed
+     - 25
+   * - recoveries
+     - 50
+   * - recoveries that start with CONFIG
+     - 6
+   * - packets of the set lost ahead of a discard-unload PATTERN
+     - 40
+   * - packets of the set lost ahead of a CONFIG
+     - 8
+   * - sets with a defect, each with its fail expected by the model and seen
+       in the returned STATUS
+     - 3
+
 ``test_tap_stress.py`` drives the TAP pins bit by bit on the 2-node build
 (seeds 1 to 3 in CI and 4 to 6 in ``make regression``, 45 operations each)
 and checks ``tdo_en`` in every TCK cycle and every bit shifted out of TDO
