@@ -42,7 +42,9 @@ Plan review
      - high
      - A trailer without commit discards pending responses; discard-unload
        flag; recovery is n-1 with discard-unload, then n and n+1.
-     - ``test_scan_errors``: compare recovery with no false fail, and with a planted defect
+     - ``test_scan_errors``: compare recovery with no false fail, and with a planted defect;
+       ``test_scan_compare_stress``: at least 30 corrupted compare PATTERNs per seed and the
+       set's own packets lost ahead of each recovery
    * - R4
      - The pass-start bit of a second pass's first fuse record reads 0, so
        reload resolves it into the first pass and a memory silently keeps an

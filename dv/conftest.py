@@ -24,6 +24,10 @@ GROUP_SECONDS = {
     "tb_n16_stress1": 280,
     "tb_n16_stress2": 100,
     "tb_n16_stress3": 245,
+    "tb_n16_compare1": 40,
+    "tb_n16_compare2": 40,
+    "tb_n16_compare3": 40,
+    "tb_n16_compare4": 40,
     "test_tap_stress": 380,
     "test_tap_stress_test_tap_stress_seed[s1]": 120,
     "test_tap_stress_test_tap_stress_seed[s2]": 100,
@@ -76,6 +80,9 @@ def _build_group(item):
             return f"tb_n{nodes}"
         seed = param.get("seed", 0)
         return f"tb_n2_stress{seed % 3}" if nodes == 2 else f"tb_n16_stress{seed}"
+    if name == "test_scan_compare_stress":
+        # each seed on its own worker beside the other 16-node groups, on the shared build
+        return f"tb_n16_compare{param.get('seed', 1)}" if split else "tb_n16"
     if name == "test_scan_nocmp":
         return "tb_nocmp_n16"
     if name == "test_scan_efficiency":

@@ -270,9 +270,12 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   `fr_top` (`rc_shift`), because an aim from the specification's timing missed the shift in all 19
   tries. Plans it cannot model (a START with a new repair during a programming pass, `rst_n` during
   a programming pass, a PULSE outside 10 to 40 cycles) are drawn again.
-- The 16-node scan stress seeds send few corrupted compare PATTERNs (1 to 8 per seed), and the
-  lost-packet rounds ahead of a CONFIG or a discard-unload PATTERN are made-up packets rather than
-  the tester's own.
+- The 16-node scan stress seeds send few corrupted compare PATTERNs (1 to 8 per seed), and their
+  lost-packet rounds ahead of a CONFIG or a discard-unload PATTERN are made-up packets. The
+  compare-mode stress (`test_scan_compare_stress`) covers both on four seeds: 39 to 54 corrupted
+  PATTERNs per seed (payload and trailer CRC errors, with and without capture), 30 to 46 of them
+  caring for an unknown response bit, and 61 to 82 of the set's own packets lost ahead of a
+  discard-unload PATTERN, each held to a floor that every seed meets.
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
