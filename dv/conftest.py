@@ -28,6 +28,10 @@ GROUP_SECONDS = {
     "tb_n16_compare2": 40,
     "tb_n16_compare3": 40,
     "tb_n16_compare4": 40,
+    "tb_n2_lbist": 60,
+    "tb_n16_lbist": 60,
+    "tb_wrap_lbist": 30,
+    "test_lbist_coverage": 90,
     "test_tap_stress": 380,
     "test_tap_stress_test_tap_stress_seed[s1]": 120,
     "test_tap_stress_test_tap_stress_seed[s2]": 100,
@@ -83,6 +87,14 @@ def _build_group(item):
     if name == "test_scan_compare_stress":
         # each seed on its own worker beside the other 16-node groups, on the shared build
         return f"tb_n16_compare{param.get('seed', 1)}" if split else "tb_n16"
+    if name == "test_lbist_control":
+        return "tb_n2_lbist" if split else "tb_n2"
+    if name == "test_lbist_run":
+        # the runs share the 16-node and the wrapper builds of the scan and wrapper tests
+        if item.originalname == "test_lbist_run_top":
+            return "tb_n16_lbist" if split else "tb_n16"
+        if item.originalname == "test_lbist_run_wrapped":
+            return "tb_wrap_lbist" if split else "test_wrap_top"
     if name == "test_scan_nocmp":
         return "tb_nocmp_n16"
     if name == "test_scan_efficiency":
