@@ -692,3 +692,73 @@ the requirements and the whole plan and worked cases through its section.
        outputs are used.
      - ``test_wrap_top``: ``test_reset_mid_pattern``; ``fr_node_chk``
        (``a_mode_reset``)
+
+Logic BIST review
+-----------------
+
+Logic BIST was reviewed the same way, by a reviewer who read the
+requirements and the whole plan and worked cases through its section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - START reaches ``clk`` while a CONFIG streams on the pads. Its
+       conditions are checked against the old configuration, the CONFIG then
+       fails its CRC and leaves the head unconfigured, every generated
+       PATTERN and FLUSH is skipped, and the run waits for a FLUSH trailer
+       that never comes, with ``in_ready`` low and host updates deferred, so
+       only ``rst_n`` recovers. An accepted CONFIG that sets compare mode, or
+       lengths taken when START arrives, fail the same way.
+     - high
+     - The start is decided, and the lengths taken, at the quiet point, on
+       the configuration in effect after the packet in flight and every
+       pending host or capture update. ABORT ends a run after the packet
+       being sent.
+     - ``test_lbist_control``: ``test_start_during_config``,
+       ``test_start_meets_config_header``,
+       ``test_start_with_force_unconfigured``, ``test_abort``;
+       ``fr_host_chk`` (pads closed and no drop during a run)
+   * - L2
+     - A capture PATTERN streams, the tester writes PULSES = 3 and then
+       START. The capture update waits for every handshake to finish, but the
+       ring is empty and no capture runs one cycle earlier, so the run is
+       granted first and all its captures use the old pulse count.
+     - high
+     - Every pending host and capture update is applied at the quiet point
+       before the start is decided, and the quiet point includes the capture
+       update's handshake condition (``cap_hs_idle``).
+     - ``test_lbist_control``: ``test_capture_update_before_start``, late
+       acknowledges and the model's signature under the new settings
+   * - L3
+     - 16-bit chains with C = 8. The first pattern loads only 8 cells, the
+       rest keep what the last tester pattern left, and the signature of one
+       seed changes with the earlier traffic.
+     - medium
+     - The specification requires every enabled node's C to cover its longest
+       chain, wrapper segment included, for a defined signature.
+     - ``test_lbist_run``: ``test_lbist_history``, two runs of one seed after
+       different traffic give one signature
+   * - L4
+     - After power-up the head is unconfigured and no MASK has blocked the X
+       chains, so a START from the TAP is always refused, and a run with no
+       tester cannot hold before the functional port exists.
+     - medium
+     - Scope restated: a run needs a CONFIG and then a MASK after every
+       ``rst_n``. The specification states it, and a START with the head
+       unconfigured is refused at the decision.
+     - ``test_lbist_control``: ``test_start_after_reset``
+   * - L5
+     - PRPG, seed, MISR, expected signature, counters, the write-back compare
+       and CRC-16 and CRC-8 generators come to about 1,270 to 1,530 cells
+       against 1,500.
+     - low
+     - The head takes the header check and the CRC-16 of generated packets as
+       good, so ``fr_lbist`` builds no CRC.
+     - ``make synth`` of ``fr_lbist``
