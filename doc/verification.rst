@@ -987,6 +987,18 @@ unit's ports.
    * - ``cov_damaged_record``
      - ``fr_fuse``
      - a reload ends with a memory flagged
+   * - ``cov_lbist_grant``, ``cov_lbist_completed_run``
+     - ``fr_lbist``
+     - a start is granted, and a run ends with DONE
+   * - ``cov_lbist_refused_at_decision``
+     - ``fr_lbist``
+     - a pending start is refused at the quiet point
+   * - ``cov_lbist_abort_pending``, ``cov_lbist_abort_running``
+     - ``fr_lbist``
+     - ABORT withdraws a pending start, and ABORT ends a run
+   * - ``cov_lbist_cap_fault_in_run``
+     - ``fr_lbist``
+     - CAP_FAULT is set while a run goes on
 
 Mutants
 -------

@@ -263,24 +263,24 @@ module fr_lbist_chk (
       !lb_active && active_q |-> done != aborted);
 
   // cover points
-  c_grant :
+  cov_lbist_grant :
   cover property (@(posedge clk) disable iff (!checking) granted);
 
-  c_refused_at_decision :
+  cov_lbist_refused_at_decision :
   cover property (@(posedge clk) disable iff (!checking)
       pending_q && !lb_pending && !lb_active && refused && !aborted);
 
-  c_abort_pending :
+  cov_lbist_abort_pending :
   cover property (@(posedge clk) disable iff (!checking)
       pending_q && !lb_pending && !lb_active && aborted && !aborted_q);
 
-  c_abort_running :
+  cov_lbist_abort_running :
   cover property (@(posedge clk) disable iff (!checking) active_q && !lb_active && aborted);
 
-  c_completed_run :
+  cov_lbist_completed_run :
   cover property (@(posedge clk) disable iff (!checking) done && !done_q);
 
-  c_cap_fault_in_run :
+  cov_lbist_cap_fault_in_run :
   cover property (@(posedge clk) disable iff (!checking) lb_active && seg_lbist_rd[FR_LB_CAP_FAULT]);
 
 endmodule
