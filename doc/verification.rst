@@ -879,6 +879,63 @@ in CI.
      - 95.68 percent
      - 95.85 percent
 
+``test_lbist_control.py`` uses the 2-node ``fr_tb`` build and checks how a
+run is started, refused, aborted and reset. Expected signatures come from the
+LBIST model, and the segment bits are read through the TAP after each step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_start_during_config``
+     - START while a CONFIG with a CRC-16 error streams, and while a CONFIG
+       that sets compare mode streams: both refused at the decision, no
+       packet sent, the pads taken again (design review L1)
+   * - ``test_start_meets_config_header``
+     - START crossing while the header of a failing CONFIG is offered, swept
+       over the crossing: every trial is either refused at the decision or
+       granted on the old configuration, never half of each, and is read back
+       before the next
+   * - ``test_start_with_force_unconfigured``
+     - START and FORCE_UNCONFIGURED in one scan: refused at the decision
+   * - ``test_capture_update_before_start``
+     - new capture settings written after a capture PATTERN and before
+       START, behind late acknowledges: the run uses them and gives the
+       model's signature (design review L2), and a run's own captures keep
+       the old pulse counts while a capture update waits
+   * - ``test_start_after_reset``
+     - START after ``rst_n`` with no CONFIG is refused; after CONFIG and MASK
+       a run passes (design review L4); the segment reads zero after reset
+   * - ``test_refused_on_arrival``
+     - PATTERNS or SEED of zero, START while pending and while running, and a
+       changed field during a run are refused; read-back polls during a run
+       leave REFUSED clear
+   * - ``test_abort``
+     - ABORT of a pending start and in mid-run: ABORTED, no DONE, PASS or
+       FAIL; a tester pattern set that starts with a discard-unload PATTERN
+       then passes against the scan model
+   * - ``test_updates_and_pads_wait_for_run``
+     - host and capture updates during a run show PENDING and are applied
+       after it; pad words offered during the run wait with ``in_ready`` low
+       in every cycle and are taken after it
+   * - ``test_capture_faults_in_run``
+     - a capture timeout and a dead domain during a run set CAP_FAULT, and
+       the run completes with the model's signature
+   * - ``test_resets_in_run``
+     - ``trst_n`` alone in mid-run leaves the run going to the model's
+       signature and loses a START that is crossing; ``rst_n`` alone ends the
+       run and clears the segment; a pad word and a TAP scan in the first
+       cycle after each reset
+   * - ``test_status_follows_segment``
+     - LBIST_BUSY and LBIST_FAIL of the top segment, SNAPSHOT and the status
+       outputs follow the segment, a failing run on a planted defect included
+
+The TAP stress (``test_tap_stress``) has the seventh segment in its chain and
+register model. Its write fields must read back, START is sent only with
+PATTERNS or SEED at zero so that it is refused as it arrives, ABORT and field
+writes clear REFUSED, and ``sts_lbist_busy`` and ``sts_lbist_fail`` stay low.
+
 Coverage
 --------
 
