@@ -198,6 +198,7 @@ module fr_bira (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
+      .active       (state == ST_ACTIVE),
       .start_bad    ({cur_repair[FR_REP_R1_BAD], cur_repair[FR_REP_R0_BAD]}),
       .old_row_valid(old_row_valid),
       .old_skips    ({1'b0, old_c0_valid} + {1'b0, old_c1_valid}),
@@ -231,15 +232,23 @@ module fr_bira (
       .probe_hi     (probe_hi)
   );
 
-  // final allocation, once a round without a record decides nothing
-  wire alloc_start;
+  // Final allocation, once a round without a record decides nothing. Its
+  // start is registered to keep the round's decision off the allocator's
+  // flops, which costs one cycle at step end.
+  wire alloc_ready;
+  reg alloc_start;
   wire alloc_done;
   wire alloc_success;
   wire [ENTRIES-1:0] row_pick_first;
   wire [ENTRIES-1:0] row_pick_second;
   wire [1:0] col_picks;
   wire [2*COL_W-1:0] col_pick_list;
-  assign alloc_start = (state == ST_DRAIN) & ~rec_valid & ~decided & ~unrepairable;
+  assign alloc_ready = (state == ST_DRAIN) & ~rec_valid & ~decided & ~unrepairable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_start <= 1'b0;
+    else alloc_start <= alloc_ready & ~clear;
+  end
 
   fr_bira_alloc #(
       .ENTRIES (ENTRIES),
@@ -446,7 +455,7 @@ module fr_bira (
           ST_ACTIVE: if (mb_step_end) state <= ST_DRAIN;
           ST_DRAIN: begin
             if (unrepairable) state <= ST_BUILD;
-            else if (alloc_start) state <= ST_ALLOC;
+            else if (alloc_ready) state <= ST_ALLOC;
           end
           ST_ALLOC:  if (alloc_done) state <= ST_BUILD;
           ST_BUILD: begin

@@ -1,13 +1,12 @@
-// Lowest (or, with FROM_TOP, highest) set bit of a column vector. The search
-// runs over groups of eight columns: the first nonempty group is found, its
-// eight bits are selected, and the bit is found inside them, which keeps the
-// logic a few gates deep for 144 columns.
+// Lowest (or, with FROM_TOP, highest) set bit of a column vector. The columns
+// are taken in groups of eight, and a binary tree over the groups passes up
+// the first nonempty group's bits and number, so the depth grows with the log
+// of the group count. The bit is then found inside the selected group.
 module fr_bira_low (
     bits,
     any,
     index,
-    word,
-    beyond
+    word
 );
 
   parameter WIDTH = 144;
@@ -19,44 +18,54 @@ module fr_bira_low (
   localparam GROUPS = (WIDTH + GROUP_W - 1) / GROUP_W;
   localparam GROUP_IDX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam FULL_W = GROUP_IDX_W + GROUP_BITS;
+  localparam LEVELS = (GROUPS > 1) ? $clog2(GROUPS) : 0;
+  localparam LEAVES = 1 << LEVELS;
 
   input wire [WIDTH-1:0] bits;
   output wire any;
   output wire [INDEX_W-1:0] index;
 
-  // the group that holds the bit, and every nonempty group before it in the
-  // search order
+  // the group that holds the bit
   output reg [GROUP_W-1:0] word;
-  output reg [GROUPS-1:0] beyond;
 
+  // Tree nodes in heap order: node 1 is the root, the children of node n are
+  // 2n and 2n + 1, and leaf p sits at LEAVES + p in search order.
   reg [GROUPS*GROUP_W-1:0] padded;
-  reg [GROUPS-1:0] group_any;
-  reg [GROUPS-1:0] first;
+  reg [2*LEAVES-1:0] node_any;
+  reg [2*LEAVES*GROUP_W-1:0] node_word;
+  reg [2*LEAVES*GROUP_IDX_W-1:0] node_group;
   reg [GROUP_BITS-1:0] bit_index;
   reg [GROUP_IDX_W-1:0] group_index;
 
   always @(*) begin : c_search
+    integer p;
     integer g;
+    integer n;
     integer b;
     padded = {GROUPS * GROUP_W{1'b0}};
     padded[WIDTH-1:0] = bits;
-    for (g = 0; g < GROUPS; g = g + 1) group_any[g] = |padded[g*GROUP_W+:GROUP_W];
 
-    // nonempty groups ahead in the search order
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      beyond[g] = 1'b0;
-      for (b = 0; b < GROUPS; b = b + 1) begin
-        if ((FROM_TOP == 0) ? (b < g) : (b > g)) beyond[g] = beyond[g] | group_any[b];
-      end
+    // leaves
+    node_any = {2 * LEAVES{1'b0}};
+    node_word = {2 * LEAVES * GROUP_W{1'b0}};
+    node_group = {2 * LEAVES * GROUP_IDX_W{1'b0}};
+    for (p = 0; p < GROUPS; p = p + 1) begin
+      g = (FROM_TOP == 0) ? p : GROUPS - 1 - p;
+      node_any[LEAVES+p] = |padded[g*GROUP_W+:GROUP_W];
+      node_word[(LEAVES+p)*GROUP_W+:GROUP_W] = padded[g*GROUP_W+:GROUP_W];
+      node_group[(LEAVES+p)*GROUP_IDX_W+:GROUP_IDX_W] = g[GROUP_IDX_W-1:0];
     end
-    first = group_any & ~beyond;
 
-    word = {GROUP_W{1'b0}};
-    group_index = {GROUP_IDX_W{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      word = word | ({GROUP_W{first[g]}} & padded[g*GROUP_W+:GROUP_W]);
-      group_index = group_index | ({GROUP_IDX_W{first[g]}} & g[GROUP_IDX_W-1:0]);
+    // the earlier child wins when it holds a bit
+    for (n = LEAVES - 1; n >= 1; n = n - 1) begin
+      node_any[n] = node_any[2*n] | node_any[2*n+1];
+      node_word[n*GROUP_W+:GROUP_W] = node_any[2*n] ? node_word[2*n*GROUP_W+:GROUP_W] :
+          node_word[(2*n+1)*GROUP_W+:GROUP_W];
+      node_group[n*GROUP_IDX_W+:GROUP_IDX_W] = node_any[2*n] ?
+          node_group[2*n*GROUP_IDX_W+:GROUP_IDX_W] : node_group[(2*n+1)*GROUP_IDX_W+:GROUP_IDX_W];
     end
+    word = node_word[GROUP_W+:GROUP_W];
+    group_index = node_group[GROUP_IDX_W+:GROUP_IDX_W];
 
     // bit inside the group, searched in the same direction
     bit_index = {GROUP_BITS{1'b0}};
@@ -69,7 +78,7 @@ module fr_bira_low (
 
   wire [FULL_W-1:0] full_index;
   assign full_index = {group_index, bit_index};
-  assign any = |group_any;
+  assign any = node_any[1];
 
   // The index is below WIDTH, so the high bits that a narrow vector drops are zero.
   generate

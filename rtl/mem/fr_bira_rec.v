@@ -1,9 +1,9 @@
 // Input stage of a BIRA engine. A fail record loses the columns that new
 // spare columns already cover and is registered with its lowest and highest
 // column and its column count (0 to 3, saturated), so that the table can merge
-// it by index in the next cycle. The count uses the two end groups of the
-// column search: a third column lies in a group between them or shares a
-// group with one of the ends.
+// it by index in the next cycle. The count comes from the number of nonempty
+// groups of eight and the two end groups of the column search: with two
+// groups a third column shares a group with one of the ends.
 module fr_bira_rec (
     clk,
     rst_n,
@@ -55,19 +55,16 @@ module fr_bira_rec (
   wire [COL_W-1:0] hi_index;
   wire [GROUP_W-1:0] lo_word;
   wire [GROUP_W-1:0] hi_word;
-  wire [GROUPS-1:0] below;
-  wire [GROUPS-1:0] above;
 
   fr_bira_low #(
       .WIDTH   (COLS),
       .INDEX_W (COL_W),
       .FROM_TOP(0)
   ) u_lo (
-      .bits  (cols),
-      .any   (lo_any),
-      .index (lo_index),
-      .word  (lo_word),
-      .beyond(below)
+      .bits (cols),
+      .any  (lo_any),
+      .index(lo_index),
+      .word (lo_word)
   );
 
   fr_bira_low #(
@@ -75,14 +72,13 @@ module fr_bira_rec (
       .INDEX_W (COL_W),
       .FROM_TOP(1)
   ) u_hi (
-      .bits  (cols),
-      .any   (hi_any),
-      .index (hi_index),
-      .word  (hi_word),
-      .beyond(above)
+      .bits (cols),
+      .any  (hi_any),
+      .index(hi_index),
+      .word (hi_word)
   );
 
-  // column count from the end groups and the groups between them
+  // column count from the end groups and the number of groups
   reg [GROUPS*GROUP_W-1:0] padded;
   reg [GROUPS-1:0] group_any;
 
@@ -93,8 +89,16 @@ module fr_bira_rec (
     for (g = 0; g < GROUPS; g = g + 1) group_any[g] = |padded[g*GROUP_W+:GROUP_W];
   end
 
+  wire [1:0] group_cnt;
   wire [1:0] lo_word_cnt;
   wire [1:0] hi_word_cnt;
+
+  fr_bira_cnt #(
+      .WIDTH(GROUPS)
+  ) u_group_cnt (
+      .bits (group_any),
+      .count(group_cnt)
+  );
 
   fr_bira_cnt #(
       .WIDTH(GROUP_W)
@@ -110,16 +114,12 @@ module fr_bira_rec (
       .count(hi_word_cnt)
   );
 
-  wire two_groups;
-  wire group_between;
   reg [1:0] count;
-  assign two_groups = |(group_any & below);
-  assign group_between = |(group_any & below & above);
 
   always @(*) begin
-    if (!lo_any) count = 2'd0;
-    else if (!two_groups) count = lo_word_cnt;
-    else if (group_between || lo_word_cnt[1] || hi_word_cnt[1]) count = 2'd3;
+    if (group_cnt == 2'd0) count = 2'd0;
+    else if (group_cnt == 2'd1) count = lo_word_cnt;
+    else if (group_cnt == 2'd3 || lo_word_cnt[1] || hi_word_cnt[1]) count = 2'd3;
     else count = 2'd2;
   end
 
@@ -138,7 +138,7 @@ module fr_bira_rec (
     rec_cnt  <= count;
   end
 
-  wire [1:0] unused_ends;
-  assign unused_ends = {hi_any, hi_word_cnt[0]};
+  wire [2:0] unused_ends;
+  assign unused_ends = {lo_any, hi_any, hi_word_cnt[0]};
 
 endmodule

@@ -9,6 +9,7 @@ module fr_bira_tab (
     clk,
     rst_n,
     clear,
+    active,
     start_bad,
     old_row_valid,
     old_skips,
@@ -54,6 +55,7 @@ module fr_bira_tab (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire active;
   input wire [1:0] start_bad;
   input wire [1:0] old_row_valid;
   input wire [1:0] old_skips;
@@ -142,30 +144,18 @@ module fr_bira_tab (
   assign free_rows  = {1'b0, spare_good[0]} + {1'b0, spare_good[1]};
   assign free_cols  = 2'd2 - old_skips - new_skips;
 
-  // New skips as a column mask, decoded by group of eight and bit in the
-  // group. A step start sees none.
+  // New skips as a column mask. Each skip is kept decoded, as its group of
+  // eight and its bit in the group, so the mask is one gate deep.
   localparam GROUPS = (COLS + 7) / 8;
-  wire [COL_W+2:0] skip_index0;
-  wire [COL_W+2:0] skip_index1;
   reg [GROUPS-1:0] skip_group0;
   reg [GROUPS-1:0] skip_group1;
   reg [7:0] skip_bit0;
   reg [7:0] skip_bit1;
   reg [COLS-1:0] skip_decode;
-  assign skip_index0 = {3'b000, new_skip_list[0+:COL_W]};
-  assign skip_index1 = {3'b000, new_skip_list[COL_W+:COL_W]};
 
   always @(*) begin : c_skip_mask
     integer g;
     integer b;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      skip_group0[g] = (new_skips != 2'd0) && (skip_index0[COL_W+2:3] == g[COL_W-1:0]);
-      skip_group1[g] = (new_skips == 2'd2) && (skip_index1[COL_W+2:3] == g[COL_W-1:0]);
-    end
-    for (b = 0; b < 8; b = b + 1) begin
-      skip_bit0[b] = skip_index0[2:0] == b[2:0];
-      skip_bit1[b] = skip_index1[2:0] == b[2:0];
-    end
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (b = 0; b < 8; b = b + 1) begin
         if (8 * g + b < COLS) begin
@@ -174,7 +164,11 @@ module fr_bira_tab (
       end
     end
   end
-  assign skip_mask = skip_decode & {COLS{~clear}};
+
+  // The input stage gets the mask only while the step runs. A step start
+  // comes only to an idle engine, so its record sees no skip without the
+  // start itself in the mask path.
+  assign skip_mask = skip_decode & {COLS{active}};
 
   // entry count
   reg [2:0] live_count;
@@ -189,8 +183,7 @@ module fr_bira_tab (
   assign four_or_more = live_count >= TABLE_ROWS[2:0];
   assign full = live_count > TABLE_ROWS[2:0];
 
-  // column votes: at least one, two and three entries
-  reg [COLS-1:0] vote1;
+  // column votes: at least two and three entries
   reg [COLS-1:0] vote2;
   reg [COLS-1:0] vote3;
 
@@ -209,7 +202,6 @@ module fr_bira_tab (
       both_cd = entry_bits[2*COLS+c] & entry_bits[3*COLS+c];
       last = entry_bits[4*COLS+c];
       two_abcd = both_ab | both_cd | (any_ab & any_cd);
-      vote1[c] = any_ab | any_cd | last;
       vote2[c] = two_abcd | (last & (any_ab | any_cd));
       vote3[c] = (both_ab & any_cd) | (both_cd & any_ab) | (last & two_abcd);
     end
@@ -217,18 +209,15 @@ module fr_bira_tab (
 
   // Two searches, one for the column rule with two free spare rows (three
   // votes) and one for the other cases, so that neither waits for the other.
-  // Without a free spare row every column counts.
   wire pick_one;
   wire pick_three;
   wire any_vote3;
-  wire any_vote12;
+  wire any_vote2;
   wire [COL_W-1:0] low_col3;
-  wire [COL_W-1:0] low_col12;
+  wire [COL_W-1:0] low_col2;
   wire [COL_W-1:0] low_col;
   wire [7:0] unused_word3;
-  wire [7:0] unused_word12;
-  wire [GROUPS-1:0] unused_beyond3;
-  wire [GROUPS-1:0] unused_beyond12;
+  wire [7:0] unused_word2;
   assign pick_one = free_rows == 2'd0;
 
   fr_bira_low #(
@@ -236,32 +225,75 @@ module fr_bira_tab (
       .INDEX_W (COL_W),
       .FROM_TOP(0)
   ) u_low3 (
-      .bits  (vote3 & ~skip_decode),
-      .any   (any_vote3),
-      .index (low_col3),
-      .word  (unused_word3),
-      .beyond(unused_beyond3)
+      .bits (vote3 & ~skip_decode),
+      .any  (any_vote3),
+      .index(low_col3),
+      .word (unused_word3)
   );
 
   fr_bira_low #(
       .WIDTH   (COLS),
       .INDEX_W (COL_W),
       .FROM_TOP(0)
-  ) u_low12 (
-      .bits  ((pick_one ? vote1 : vote2) & ~skip_decode),
-      .any   (any_vote12),
-      .index (low_col12),
-      .word  (unused_word12),
-      .beyond(unused_beyond12)
+  ) u_low2 (
+      .bits (vote2 & ~skip_decode),
+      .any  (any_vote2),
+      .index(low_col2),
+      .word (unused_word2)
   );
 
+  // Without a free good spare row every column counts. A round can only
+  // take a column then when no entry is over the free spare columns, so
+  // every entry has at most two columns and its lowest is exact, and we
+  // take the least of them instead of searching the bitmaps.
+  reg [COL_W-1:0] least_lo;
+  reg [ENTRIES*ENTRIES-1:0] lo_not_above;
+  reg [ENTRIES-1:0] least;
+
+  always @(*) begin : c_least
+    integer e;
+    integer o;
+    lo_not_above = {ENTRIES * ENTRIES{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      for (o = e + 1; o < ENTRIES; o = o + 1) begin
+        lo_not_above[e*ENTRIES+o] = entry_lo[e*COL_W+:COL_W] <= entry_lo[o*COL_W+:COL_W];
+      end
+    end
+
+    // the first entry in index order with the least column
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      least[e] = valid[e];
+      for (o = 0; o < ENTRIES; o = o + 1) begin
+        if (o > e) least[e] = least[e] & (~valid[o] | lo_not_above[e*ENTRIES+o]);
+        if (o < e) least[e] = least[e] & (~valid[o] | ~lo_not_above[o*ENTRIES+e]);
+      end
+    end
+    least_lo = {COL_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      least_lo = least_lo | ({COL_W{least[e]}} & entry_lo[e*COL_W+:COL_W]);
+    end
+  end
+
   assign pick_three = (free_rows == 2'd2) & any_vote3;
-  assign low_col = pick_three ? low_col3 : low_col12;
+  assign low_col = pick_one ? least_lo : pick_three ? low_col3 : low_col2;
+
+  // this round's column, decoded for the mask
+  wire [COL_W+2:0] low_index;
+  reg [GROUPS-1:0] low_group;
+  reg [7:0] low_bit;
+  assign low_index = {3'b000, low_col};
+
+  always @(*) begin : c_low_decode
+    integer g;
+    integer b;
+    for (g = 0; g < GROUPS; g = g + 1) low_group[g] = low_index[COL_W+2:3] == g[COL_W-1:0];
+    for (b = 0; b < 8; b = b + 1) low_bit[b] = low_index[2:0] == b[2:0];
+  end
 
   // row rule
   reg [ENTRIES-1:0] over;
   reg [ENTRIES-1:0] over_first;
-  reg [1:0] over_count;
+  wire [1:0] over_count;
   reg [ROW_W-1:0] row_first;
   reg [ROW_W-1:0] row_second;
 
@@ -269,11 +301,7 @@ module fr_bira_tab (
     integer e;
     integer o;
     reg earlier;
-    over_count = 2'd0;
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      over[e] = entry_cnt[2*e+:2] > free_cols;
-      if (over[e] && over_count != 2'd3) over_count = over_count + 2'd1;
-    end
+    for (e = 0; e < ENTRIES; e = e + 1) over[e] = entry_cnt[2*e+:2] > free_cols;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       earlier = 1'b0;
       for (o = 0; o < ENTRIES; o = o + 1) begin
@@ -289,6 +317,13 @@ module fr_bira_tab (
     end
   end
 
+  fr_bira_cnt #(
+      .WIDTH(ENTRIES)
+  ) u_over_cnt (
+      .bits (over),
+      .count(over_count)
+  );
+
   wire any_over;
   wire row_short;
   assign any_over  = |over;
@@ -299,8 +334,8 @@ module fr_bira_tab (
   wire col_rule;
   wire overflow_rule;
   assign round = (rec_valid | drain) & ~unrepairable;
-  assign col_rule = pick_one ? (|valid) : (free_rows == 2'd1) ? any_vote12 : any_vote3;
-  assign overflow_rule = four_or_more & (free_cols != 2'd0) & ~pick_one & any_vote12;
+  assign col_rule = pick_one ? (|valid) : (free_rows == 2'd1) ? any_vote2 : any_vote3;
+  assign overflow_rule = four_or_more & (free_cols != 2'd0) & ~pick_one & any_vote2;
 
   // decision of this round
   wire take_rows;
@@ -314,12 +349,13 @@ module fr_bira_tab (
 
   // Record columns. The input stage masked the skips of its own cycle, so
   // the skip given by the round just before is taken out of the summary here.
-  wire [COL_W-1:0] last_skip;
+  // That skip is this round's column of the cycle before, kept in last_skip
+  // and read only while skip_fresh is set.
+  reg [COL_W-1:0] last_skip;
   wire drop_lo;
   wire drop_hi;
   reg [1:0] part_cnt;
   reg [COL_W-1:0] part_lo;
-  assign last_skip = (new_skips == 2'd2) ? new_skip_list[COL_W+:COL_W] : new_skip_list[0+:COL_W];
   assign drop_lo = skip_fresh & (rec_cnt == CNT_ONE || rec_cnt == CNT_TWO) & (rec_lo == last_skip);
   assign drop_hi = skip_fresh & (rec_cnt == CNT_TWO) & (rec_hi == last_skip);
 
@@ -470,6 +506,10 @@ module fr_bira_tab (
       bad <= 2'b00;
       new_row_valid <= 2'b00;
       new_skips <= 2'd0;
+      skip_group0 <= {GROUPS{1'b0}};
+      skip_group1 <= {GROUPS{1'b0}};
+      skip_bit0 <= 8'd0;
+      skip_bit1 <= 8'd0;
       skip_fresh <= 1'b0;
       unrepairable <= 1'b0;
     end else if (clear) begin
@@ -477,6 +517,10 @@ module fr_bira_tab (
       bad <= start_bad & {2{HAS_ROWS != 0}};
       new_row_valid <= 2'b00;
       new_skips <= 2'd0;
+      skip_group0 <= {GROUPS{1'b0}};
+      skip_group1 <= {GROUPS{1'b0}};
+      skip_bit0 <= 8'd0;
+      skip_bit1 <= 8'd0;
       skip_fresh <= 1'b0;
       unrepairable <= 1'b0;
     end else begin
@@ -503,6 +547,14 @@ module fr_bira_tab (
 
       skip_fresh <= take_col;
       if (take_col) new_skips <= new_skips + 2'd1;
+      if (take_col && new_skips == 2'd0) begin
+        skip_group0 <= low_group;
+        skip_bit0   <= low_bit;
+      end
+      if (take_col && new_skips != 2'd0) begin
+        skip_group1 <= low_group;
+        skip_bit1   <= low_bit;
+      end
 
       if (rec_valid && HAS_ROWS != 0) begin
         if (rec_hit == 2'd1) bad[0] <= 1'b1;
@@ -528,8 +580,9 @@ module fr_bira_tab (
       if (new_skips == 2'd0) new_skip_list[0+:COL_W] <= low_col;
       else new_skip_list[COL_W+:COL_W] <= low_col;
     end
-    entry_lo <= next_lo;
-    entry_hi <= next_hi;
+    last_skip <= low_col;
+    entry_lo  <= next_lo;
+    entry_hi  <= next_hi;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (create_sel[e]) entry_row[e*ROW_W+:ROW_W] <= rec_row;
       entry_bits[e*COLS+:COLS] <= (entry_bits[e*COLS+:COLS] & {COLS{keep[e]}}) |
