@@ -441,10 +441,28 @@ bitmap may keep columns that new spare columns cover, and every read masks
 them. The input stage masks a record with the new skips of its own cycle, and
 the round takes the one skip given in between out of the record's summary.
 
+Every column search works on groups of eight columns. A binary tree over the
+groups passes up the first nonempty group and its number, and the bit is then
+found inside that group, so for 144 columns the search is five multiplexer
+levels deep. A record's count comes from the number of nonempty groups and
+from the two end groups. Each new skip is kept decoded as its group and its
+bit within the group, so the mask in front of the searches is one gate deep.
+The input stage applies the mask only while the step runs. A step start always
+finds the engine idle, so the start itself stays out of that path.
+
+Without a free good spare row the column rule takes the lowest column of the
+whole table. It can only fire when no entry has more columns than there are
+free spare columns, so every entry is then exact and we take the least of
+their lowest columns from ten comparators on the summaries instead of a third
+vote over the bitmaps.
+
 Each engine is sized by the widest and tallest memories of its own group.
 After the last round every entry has at most two columns, so the final
 allocation runs on the summaries, one letter per cycle, and borrows the
-table's comparators to mark the entries that a spare column covers.
+table's comparators to mark the entries that a spare column covers. Its
+start is registered, a cycle after the round that decides nothing, so that
+the round's decision and the allocator's first letter fall in separate
+cycles.
 
 The cells of ``fr_bira`` for group 1 (144 columns, 1,024 rows) split as
 below. Each cell is counted once, in the first function in the table whose

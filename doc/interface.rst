@@ -1299,9 +1299,10 @@ bit at most 64 cycles after ``mb_step_end``, and before the next
 the record of ``mb_step_end`` runs in the cycle after it, and the rounds with
 no record follow one per cycle until one decides nothing. That round comes at
 most 5 cycles after ``mb_step_end``, or 6 when the rounds before it gave out
-all four spares. The final allocation then takes one cycle per letter plus one
-per order (at most 30 cycles), and ``br_done`` comes 3 cycles after the last
-order, so at most 39 cycles after ``mb_step_end``.
+all four spares. The final allocation starts in the cycle after that round and
+takes one cycle per letter plus one per order (at most 30 cycles), and
+``br_done`` comes 3 cycles after the last order, so at most 40 cycles after
+``mb_step_end``.
 
 As an example, take a fresh memory whose map has column 5 failing in rows 10
 and 11, column 9 failing in rows 20 and 21, and one cell in row 30, column 2,

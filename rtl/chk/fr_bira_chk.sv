@@ -29,6 +29,7 @@ module fr_bira_chk #(
     input wire [ENTRIES*COL_W-1:0] entry_lo,
     input wire [ENTRIES*COL_W-1:0] entry_hi,
     input wire [COLS-1:0] skip,
+    input wire [2*COL_W-1:0] new_skip_list,
     input wire [2*ROW_W-1:0] new_row,
     input wire [1:0] old_skips,
     input wire [1:0] new_skips,
@@ -41,6 +42,9 @@ module fr_bira_chk #(
     input wire rec_empty,
     input wire rec_no_room,
     input wire rec_covered,
+    input wire take_col,
+    input wire pick_one,
+    input wire [COL_W-1:0] low_col,
     input wire alloc_start
 );
 
@@ -137,6 +141,34 @@ module fr_bira_chk #(
       end
     end
   endgenerate
+
+  // the decoded skips are the new skips
+  logic [COLS-1:0] listed_skips;
+  always_comb begin
+    listed_skips = '0;
+    for (int c = 0; c < COLS; c++) begin
+      if (new_skips != 2'd0 && 32'(new_skip_list[0+:COL_W]) == c) listed_skips[c] = 1'b1;
+      if (new_skips == 2'd2 && 32'(new_skip_list[COL_W+:COL_W]) == c) listed_skips[c] = 1'b1;
+    end
+  end
+
+  a_skip_decode :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skip == listed_skips);
+
+  // Without a free good spare row the round's column is the least column
+  // of the table, taken from the entry summaries.
+  logic [COLS-1:0] table_live;
+  always_comb begin
+    table_live = '0;
+    for (int e = 0; e < ENTRIES; e++) table_live |= entry_bits[e*COLS+:COLS];
+    table_live &= ~skip;
+  end
+
+  a_least_column :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !cleared)
+      take_col && pick_one |-> 32'(low_col) == lowest(
+      table_live
+  ));
 
   // no new spare row holds a row that is still in the table
   generate
@@ -272,6 +304,7 @@ bind fr_bira fr_bira_chk #(
     .entry_lo      (u_tab.entry_lo),
     .entry_hi      (u_tab.entry_hi),
     .skip          (u_tab.skip_decode),
+    .new_skip_list (u_tab.new_skip_list),
     .new_row       (u_tab.new_row),
     .old_skips     (u_tab.old_skips),
     .new_skips     (u_tab.new_skips),
@@ -284,5 +317,8 @@ bind fr_bira fr_bira_chk #(
     .rec_empty     (u_tab.part_cnt == 2'd0),
     .rec_no_room   (u_tab.no_room),
     .rec_covered   (u_tab.covered),
+    .take_col      (u_tab.take_col),
+    .pick_one      (u_tab.pick_one),
+    .low_col       (u_tab.low_col),
     .alloc_start   (alloc_start)
 );
