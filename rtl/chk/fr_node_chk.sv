@@ -11,6 +11,7 @@ module fr_node_chk (
     input logic        pkt_status_q,
     input logic        pkt_pattern_q,
     input logic        pkt_discard_q,
+    input logic        pkt_mask_q,
     input logic        slot_live,
     input logic [16:0] slot_count,
     input logic        slot_start,
@@ -27,6 +28,11 @@ module fr_node_chk (
     input logic [ 7:0] wb_response,
     input logic        mask_all_q,
     input logic        mask_none_q,
+    input logic        mask_word,
+    input logic        mask_high,
+    input logic [31:0] mask_low_q,
+    input logic [31:0] mask_high_q,
+    input logic [31:0] ro_data,
     input logic        node_fail,
     input logic        pkt_config_q,
     input logic        own_word,
@@ -132,6 +138,27 @@ module fr_node_chk (
   a_mask_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mask_all_q && mask_none_q));
 
+  // A MASK word passes the ring stage unchanged, and the masks in use at a
+  // shift are the node's two words of the last MASK.
+  logic [31:0] mask_low_expect;
+  logic [31:0] mask_high_expect;
+
+  always_ff @(posedge clk) begin
+    if (mask_word && !mask_high) mask_low_expect <= ri_data;
+    if (mask_word && mask_high) mask_high_expect <= ri_data;
+  end
+
+  a_mask_word_passes :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      word_payload && pkt_mask_q |=> ro_data == $past(
+      ri_data
+  ));
+
+  a_masks_at_shift :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      core_shift && !mask_all_q && !mask_none_q |->
+      mask_low_q == mask_low_expect && mask_high_q == mask_high_expect);
+
   // Wrapper mode and scan-enable gate follow the node's own CONFIG word, taken
   // over only at a committed CONFIG trailer.
   logic [1:0] mode_staged;
@@ -191,6 +218,7 @@ bind fr_node fr_node_chk u_chk (
     .pkt_status_q  (pkt_status_q),
     .pkt_pattern_q (pkt_pattern_q),
     .pkt_discard_q (pkt_discard_q),
+    .pkt_mask_q    (pkt_mask_q),
     .slot_live     (slot_live),
     .slot_count    (slot_count),
     .slot_start    (slot_start),
@@ -207,6 +235,11 @@ bind fr_node fr_node_chk u_chk (
     .wb_response   (wb_response),
     .mask_all_q    (mask_all_q),
     .mask_none_q   (mask_none_q),
+    .mask_word     (mask_word),
+    .mask_high     (word_index_q[0]),
+    .mask_low_q    (u_cmpt.mask_low_q),
+    .mask_high_q   (u_cmpt.mask_high_q),
+    .ro_data       (ro_data),
     .node_fail     (node_fail),
     .pkt_config_q  (pkt_config_q),
     .own_word      (own_word),

@@ -350,11 +350,26 @@ module fr_node (
 
   // chain masks
   // CONFIG and a failed MASK set the whole mask at once through two flags, so
-  // the mask registers only ever load ring data.
+  // the mask registers only ever load ring data. Each half loads in the cycle
+  // after its word, from the ring stage, which passes a MASK word unchanged.
+  // The mask gate enables then come from flops, not from ri_valid.
   wire mask_word = word_payload & pkt_mask_q & node_on & rank_hit_q;
-  wire [1:0] mask_load = {mask_word & word_index_q[0], mask_word & !word_index_q[0]};
-  reg mask_all_q;
-  reg mask_none_q;
+
+  reg  mask_word_q;
+  reg  mask_half_q;
+  reg  mask_all_q;
+  reg  mask_none_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mask_word_q <= 1'b0;
+    else mask_word_q <= mask_word;
+  end
+
+  always @(posedge clk) begin
+    mask_half_q <= word_index_q[0];
+  end
+
+  wire [1:0] mask_load = {mask_word_q & mask_half_q, mask_word_q & !mask_half_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,7 +446,7 @@ module fr_node (
   fr_cmpt u_cmpt (
       .clk           (clk),
       .mask_load     (mask_load),
-      .mask_data     (ri_data),
+      .mask_data     (ro_data),
       .mask_all      (mask_all_q),
       .mask_none     (mask_none_q),
       .chain_out     (core_so),
