@@ -474,22 +474,23 @@ the bitmaps.
 
    * - Function
      - Cells
-   * - Column votes, skip masks and the two column searches
-     - 2,274
+   * - Column votes, skip masks with the new skips kept decoded, the two
+       column searches and the least table column
+     - 2,332
    * - Entry bitmaps and their update (720 flip-flops)
-     - 1,733
+     - 1,669
    * - Input stage: record mask, column summary and register (175 flip-flops)
-     - 725
+     - 764
    * - Entry rows and summaries, merge, row rule and decision
-     - 1,350
+     - 1,262
    * - New spare rows and columns
-     - 201
+     - 200
    * - Final allocation
-     - 194
+     - 214
    * - Control, old repair and result
-     - 677
+     - 693
    * - ``make synth`` total
-     - 7,154
+     - 7,134
 
 The fuse controller owns the repair image and is the only driver of the repair
 chain. The image and the fuse records keep each memory's whole repair, the bad
@@ -544,7 +545,7 @@ Budgets
      - exact six-order search, an overflow rule, table overflow the only loss
    * - BIRA area, group 1
      - 6,000 cells or fewer
-     - not met (7,154 cells); record and entry summaries replace the reductions
+     - not met (7,134 cells); record and entry summaries replace the reductions
        over each bitmap, and the bitmaps with their votes and searches still
        hold about 4,000 cells
 
