@@ -133,7 +133,8 @@ module fr_bira (
   assign accept = mb_step_start ? ~STEP_IDLE[mb_step] : (state == ST_ACTIVE) & ~idle;
   assign rec_in = gf_valid & accept;
 
-  // A start that finds the engine busy aborts the old analysis.
+  // A step start clears the analysis. It comes only to an idle engine, after
+  // the result of the step before.
   wire clear;
   assign clear = mb_step_start;
 
