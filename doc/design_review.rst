@@ -511,7 +511,9 @@ segment's shadow-register rule that fixed C19.
      - low
      - The BIRA section now puts that round at most 6 cycles after the step
        end when the rounds before it gave out all four spares, and bounds
-       ``br_done`` at 39 cycles (6 plus 30 plus 3) instead of 38.
+       ``br_done`` at 39 cycles (6 plus 30 plus 3) instead of 38. A
+       registered start of the final allocation, added later for timing,
+       makes the bound 40 cycles.
      - ``test_bira_unit``: ``test_bira_directed``, case "four spares decided
        after the end cycle" in every group, status and repair equal to the
        model and ``br_done`` within the specified 64 cycles

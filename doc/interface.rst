@@ -502,8 +502,8 @@ Other packets
 ~~~~~~~~~~~~~
 
 MASK carries two words per enabled node in rank order: the first holds the
-mask bits of chains 0 to 31, the second of chains 32 to 63. The node loads its
-words as they pass. A MASK without COMMIT leaves the chain mask all-masked
+mask bits of chains 0 to 31, the second of chains 32 to 63. The node loads
+each of its words in the cycle after the word passes it. A MASK without COMMIT leaves the chain mask all-masked
 (zero) until a good MASK arrives. Reset and CONFIG set every mask bit to 1. A
 mask applies to every shift that comes after the MASK packet.
 
