@@ -94,7 +94,7 @@ module fr_lbist (
   reg pending_q;
   reg done_q;
   reg pass_q;
-  reg fail_q;
+  wire fail;
   reg refused_q;
   reg aborted_q;
   reg cap_fault_q;
@@ -118,13 +118,8 @@ module fr_lbist (
   wire abort_pending;
   wire abort_running;
 
-  // register clocks
+  // register loads
   wire fields_load;
-  wire fields_clk;
-  wire prpg_load;
-  wire prpg_clk;
-  wire misr_load;
-  wire misr_clk;
 
   // decision and run end
   wire decide;
@@ -137,13 +132,11 @@ module fr_lbist (
   // generator
   reg [PHASE_W-1:0] phase_q;
   reg [KIND_W-1:0] kind_q;
-  reg [FR_LB_PATTERNS_W-1:0] remaining_q;
+  wire [FR_LB_PATTERNS_W-1:0] patterns_sent;
   reg [FR_HDR_LEN_W-1:0] count_q;
   reg [FR_PRPG_W-1:0] prpg_q;
-  reg prpg_behind_q;
   wire sel_header;
-  wire sel_low;
-  wire sel_high;
+  wire sel_payload;
   reg [PHASE_W-1:0] phase_next;
   wire take;
   wire take_header;
@@ -160,6 +153,7 @@ module fr_lbist (
   reg [OUT_W-1:0] outstanding_q;
   wire ret_payload;
   wire ret_trailer;
+  wire completed_step;
   wire [FR_MISR_W-1:0] misr_next;
 
   genvar t;
@@ -167,7 +161,7 @@ module fr_lbist (
   // update decode
   // The crossing holds tap_wr_lbist_data until the next update, many cycles
   // later, so we decode an update one cycle after it arrives. That keeps the
-  // wide compares off the clock-gate enables.
+  // wide compares off the load enables.
   assign fields_rd = {expected_q, seed_q, patterns_q};
   assign fields_wr = tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FIELDS_W];
 
@@ -207,25 +201,15 @@ module fr_lbist (
   assign decide_refuse = decide && !lb_geo_ok;
 
   // An idle write without an action bit loads even when it changes nothing,
-  // which is invisible. Each clock gate below also opens while rst_n is low,
-  // because a simulator applies an asynchronous reset only on an edge, and a
-  // reset that is low from time zero would otherwise leave these registers
-  // at their initial values.
-  assign fields_load = start_accept || (wr_plain && !engaged) || !rst_n;
+  // which is invisible.
+  assign fields_load = start_accept || (wr_plain && !engaged);
 
-  fr_cg u_fields_cg (
-      .clk        (clk),
-      .enable     (fields_load),
-      .test_enable(1'b0),
-      .gclk       (fields_clk)
-  );
-
-  always @(posedge fields_clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       patterns_q <= {FR_LB_PATTERNS_W{1'b0}};
       seed_q     <= {FR_LB_SEED_W{1'b0}};
       expected_q <= {FR_LB_EXPECTED_W{1'b0}};
-    end else begin
+    end else if (fields_load) begin
       patterns_q <= tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FR_LB_PATTERNS_W];
       seed_q     <= tap_wr_lbist_data[FR_LB_SEED_LSB+:FR_LB_SEED_W];
       expected_q <= tap_wr_lbist_data[FR_LB_EXPECTED_LSB+:FR_LB_EXPECTED_W];
@@ -255,12 +239,10 @@ module fr_lbist (
     if (!rst_n) begin
       done_q    <= 1'b0;
       pass_q    <= 1'b0;
-      fail_q    <= 1'b0;
       aborted_q <= 1'b0;
     end else if (start_accept) begin
       done_q    <= 1'b0;
       pass_q    <= 1'b0;
-      fail_q    <= 1'b0;
       aborted_q <= 1'b0;
     end else if (abort_pending) begin
       aborted_q <= 1'b1;
@@ -270,10 +252,11 @@ module fr_lbist (
       end else begin
         done_q <= 1'b1;
         pass_q <= (misr_q == expected_q);
-        fail_q <= (misr_q != expected_q);
       end
     end
   end
+
+  assign fail = done_q && !pass_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_q <= 1'b0;
@@ -322,19 +305,17 @@ module fr_lbist (
     else phase_q <= phase_next;
   end
 
+  // While PATTERN 1 to K are being sent, every trailer that returns is one of
+  // them and is counted in COMPLETED, so COMPLETED plus the packets out is the
+  // number sent.
+  assign patterns_sent = completed_q + {{(FR_LB_PATTERNS_W - OUT_W) {1'b0}}, outstanding_q};
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kind_q      <= KIND_FIRST;
-      remaining_q <= {FR_LB_PATTERNS_W{1'b0}};
-    end else if (grant) begin
-      kind_q      <= KIND_FIRST;
-      remaining_q <= patterns_q;
-    end else if (take_trailer) begin
+    if (!rst_n) kind_q <= KIND_FIRST;
+    else if (grant) kind_q <= KIND_FIRST;
+    else if (take_trailer) begin
       case (kind_q)
-        KIND_FIRST, KIND_NEXT: begin
-          kind_q      <= (remaining_q == 1) ? KIND_UNLOAD : KIND_NEXT;
-          remaining_q <= remaining_q - 1'b1;
-        end
+        KIND_FIRST, KIND_NEXT: kind_q <= (patterns_sent == patterns_q) ? KIND_UNLOAD : KIND_NEXT;
         default: kind_q <= KIND_FLUSH;
       endcase
     end
@@ -343,7 +324,7 @@ module fr_lbist (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) count_q <= {FR_HDR_LEN_W{1'b0}};
     else if (take_header) count_q <= header_len;
-    else if (take_payload) count_q <= count_q - 1'b1;
+    else count_q <= count_q - {{(FR_HDR_LEN_W - 1) {1'b0}}, take_payload};
   end
 
   // PRPG, one word per payload word. Every tap lies below bit 32, so each new
@@ -354,27 +335,11 @@ module fr_lbist (
     end
   endgenerate
 
-  // The PRPG advances in the cycle after its word is taken, so that its gate
-  // enable comes from a flop and not from the head's pop, which arrives late.
-  // Until it has caught up, the word due is its upper half.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prpg_behind_q <= 1'b0;
-    else prpg_behind_q <= take_payload;
-  end
-
-  assign prpg_load = grant || prpg_behind_q || !rst_n;
-
-  fr_cg u_prpg_cg (
-      .clk        (clk),
-      .enable     (prpg_load),
-      .test_enable(1'b0),
-      .gclk       (prpg_clk)
-  );
-
-  always @(posedge prpg_clk or negedge rst_n) begin
-    if (!rst_n) prpg_q <= {FR_PRPG_W{1'b0}};
-    else if (grant) prpg_q <= seed_q;
-    else prpg_q <= {prpg_new, prpg_q[FR_PRPG_W-1:HALF_W]};
+  // The PRPG has no reset. It follows SEED while no run is going, so it holds
+  // SEED at the grant, and lb_data shows it only in the payload phase.
+  always @(posedge clk) begin
+    if (!busy_q) prpg_q <= seed_q;
+    else if (take_payload) prpg_q <= {prpg_new, prpg_q[FR_PRPG_W-1:HALF_W]};
   end
 
   // generated word
@@ -384,14 +349,13 @@ module fr_lbist (
       {FR_HDR_FLAGS_W{1'b0}};
   assign header_word = {header_op, header_flags, header_len, {FR_HDR_CRC_W{1'b0}}};
 
-  // one-hot word selects, decoded once for all 32 bits
+  // word selects, decoded once for all 32 bits
   assign sel_header = (phase_q == PHASE_HEADER);
-  assign sel_low = (phase_q == PHASE_PAYLOAD) && !prpg_behind_q;
-  assign sel_high = (phase_q == PHASE_PAYLOAD) && prpg_behind_q;
+  assign sel_payload = (phase_q == PHASE_PAYLOAD);
 
   assign lb_valid = (phase_q != PHASE_IDLE);
   assign lb_data = ({FR_WORD_W{sel_header}} & header_word) |
-      ({FR_WORD_W{sel_low}} & prpg_q[HALF_W-1:0]) | ({FR_WORD_W{sel_high}} & prpg_q[FR_PRPG_W-1:HALF_W]);
+      ({FR_WORD_W{sel_payload}} & prpg_q[HALF_W-1:0]);
 
   // returned words
   assign ret_payload = busy_q && ret_valid && !ret_sop && !ret_eop;
@@ -411,33 +375,26 @@ module fr_lbist (
   assign misr_next = {misr_q[FR_MISR_W-2:0], 1'b0} ^
       (misr_q[FR_MISR_W-1] ? FR_MISR_POLY : {FR_MISR_W{1'b0}}) ^ ret_data;
 
-  assign misr_load = start_accept || ret_payload || !rst_n;
-
-  fr_cg u_misr_cg (
-      .clk        (clk),
-      .enable     (misr_load),
-      .test_enable(1'b0),
-      .gclk       (misr_clk)
-  );
-
-  always @(posedge misr_clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) misr_q <= {FR_MISR_W{1'b0}};
     else if (start_accept) misr_q <= {FR_MISR_W{1'b0}};
-    else misr_q <= misr_next;
+    else if (ret_payload) misr_q <= misr_next;
   end
 
   // Only the returned trailers of PATTERN 1 to K count, which come first.
+  assign completed_step = ret_trailer && (completed_q != patterns_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) completed_q <= {FR_LB_COMPLETED_W{1'b0}};
     else if (start_accept) completed_q <= {FR_LB_COMPLETED_W{1'b0}};
-    else if (ret_trailer && (completed_q != patterns_q)) completed_q <= completed_q + 1'b1;
+    else completed_q <= completed_q + {{(FR_LB_COMPLETED_W - 1) {1'b0}}, completed_step};
   end
 
   // outputs
   assign lb_pending = pending_q;
   assign lb_active = busy_q;
   assign lbist_busy = busy_q;
-  assign lbist_fail = fail_q;
+  assign lbist_fail = fail;
 
   assign seg_lbist_rd[FR_LB_START] = 1'b0;
   assign seg_lbist_rd[FR_LB_ABORT] = 1'b0;
@@ -446,7 +403,7 @@ module fr_lbist (
   assign seg_lbist_rd[FR_LB_PENDING] = pending_q;
   assign seg_lbist_rd[FR_LB_DONE] = done_q;
   assign seg_lbist_rd[FR_LB_PASS] = pass_q;
-  assign seg_lbist_rd[FR_LB_FAIL] = fail_q;
+  assign seg_lbist_rd[FR_LB_FAIL] = fail;
   assign seg_lbist_rd[FR_LB_REFUSED] = refused_q;
   assign seg_lbist_rd[FR_LB_ABORTED] = aborted_q;
   assign seg_lbist_rd[FR_LB_CAP_FAULT] = cap_fault_q;
