@@ -22,6 +22,7 @@ an IEEE 1149.1 TAP.
  +--+---^--+   +--+---^--+         +--+---^--+
    core 0        core 1              core N-1
 
+ fr_lbist: PRPG packets into the head in place of pad words, MISR on the returned words
  TCK -> fr_tap (TAP, segment network) == handshake ==> clk-side registers
  fr_mbist ==> fr_coll per memory ==> fr_grp x 4 ==> fr_bira x 4
  fr_fuse: repair image, OTP program/sense, reload, repair chain
@@ -55,7 +56,7 @@ an IEEE 1149.1 TAP.
   bad bit in the repair and the fuse record.
 - Fuse controller: compressed records with skip counts and CRC-16 per record, programming that
   never pulses a burned bit and appends later passes, reload at reset that survives damaged records.
-- IEEE 1149.1 TAP with IDCODE, BYPASS, a status snapshot and a six-segment insertion-bit network.
+- IEEE 1149.1 TAP with IDCODE, BYPASS, a status snapshot and a seven-segment insertion-bit network.
   Segment updates cross to `clk` by a handshake that a reset of either side clears whole, and host
   and capture updates wait for the next pad packet boundary. The capture segment reads back the
   last values written, so a pending change can be withdrawn. During a `clk` reset the status read
@@ -67,6 +68,14 @@ an IEEE 1149.1 TAP.
   core. Every functional input and output of a wrapped core passes one gate of the wrapper (an AO22,
   or an AO221 where its safe value is 1) in every mode, which is the wrapper's cost on the
   functional path.
+- Logic BIST (`fr_lbist`): a run of 1 to 65,535 pseudo-random patterns started from the LBIST
+  segment. A 64-bit PRPG fills the payload of K + 2 generated PATTERN and FLUSH packets, which the
+  head takes in place of pad words at the bus rate of tester patterns, through each node's own
+  decompressor and compactor and with the capture segment's settings on every capture. A 32-bit
+  MISR takes every returned payload word and is compared with the expected signature. A start is
+  decided at the same quiet point as host and capture updates, after them, and is refused on an
+  unconfigured head or a configuration with compare mode. ABORT, a count of completed patterns and
+  a capture-fault bit; LBIST busy and fail in the top segment and on two status outputs.
 - Build options: no on-chip compare (`rtl/fr_top_nocmp.f`), reload-only fuses
   (`rtl/fr_top_reload.f`), no row redundancy (`rtl/fr_top_norow.f`).
 
