@@ -93,6 +93,8 @@ def _build_group(item):
         # the runs share the 16-node and the wrapper builds of the scan and wrapper tests
         if item.originalname == "test_lbist_run_top":
             return "tb_n16_lbist" if split else "tb_n16"
+        if item.originalname == "test_lbist_run_nocmp":
+            return "tb_nocmp_n16"
         if item.originalname == "test_lbist_run_wrapped":
             return "tb_wrap_lbist" if split else "test_wrap_top"
     if name == "test_scan_nocmp":

@@ -577,6 +577,11 @@ def test_lbist_run_top():
                testcase=cocotb_tests(globals(), leave_out=tuple(KNOWN_FAILURES) + WRAP_TESTS))
 
 
+# one history pair in the build without on-chip compare, on the build of its efficiency seeds
+def test_lbist_run_nocmp():
+    run_cocotb("test_lbist_run", "tb_nocmp_n16", num_nodes=16, build="nocmp", testcase="test_lbist_history")
+
+
 def test_lbist_run_wrapped():
     run_cocotb("test_lbist_run", "tb_wrap", num_nodes=4, toplevel="fr_wrap_tb", sources=WRAP_SOURCES,
                parameters=wrap_parameters(), testcase=[case for case in WRAP_TESTS if case not in KNOWN_FAILURES])

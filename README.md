@@ -232,22 +232,17 @@ those of the later work.
 Each line is a miss, a test or proof that fails, or a part not built yet, with its reason. Failing
 tests are marked as expected failures (strict), so CI shows them and does not fail on them.
 
-- Per-core slot area: 2,190 cells against 1,200 (`make synth`), missed after two designs; 2,176
-  before the wrapper's mode register and scan-enable gate.
+- Per-core slot area: 2,194 cells against 1,200 (`make synth`), missed after two designs; 2,176
+  before the wrapper's mode register and scan-enable gate, 2,190 before the mask loads moved a
+  cycle later for slack.
   The node that parsed the CONFIG in place gave 2,086; taking the geometry from the head removed the
   cross-word adders and comparators but the slot engine that accepts any stride costs more. Most
   cells are in the bit-granular slot logic: position tracking about 405, slot extraction 364 and
   write-back 411 (the cell table is in the architecture document).
-- `fr_bira` area: 7,154 cells for group 1 against the 6,000 budget (`make synth`), missed after two
+- `fr_bira` area: 7,134 cells for group 1 against the 6,000 budget (`make synth`), missed after two
   designs (9,151 before the second). The column bitmaps of the table with their votes and column
   searches take about 4,000 cells (the cell table is in the architecture document); a table that
   kept column indices instead of bitmaps would be far smaller, but the requirements fix bitmaps.
-- Whole-design setup slack: on the release 1.0 revision `fr_top` gave 182 ps against 188 in `make
-  synth`, on the group 1 allocator path of `fr_bira` (table valid flags to the second row pick),
-  which gives 238 ps when `fr_bira` is synthesized alone. The `fr_top` of the revision before gave
-  220 ps and that of this revision 273 ps, so the flat ABC mapping of the whole design moves this
-  path by tens of picoseconds with changes elsewhere. The layout of `fr_bira` meets timing at both
-  corners. The path is not pipelined further.
 - Bus efficiency below 97 percent whenever F is 124 bits or less (seeds 1, 2, 4, 5, 7, 14 and
   no-compare seed 1, expected failures): the cores shift at most once per four cycles, which bounds
   the figure at F / 128.
@@ -284,12 +279,26 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   compare-mode stress (`test_scan_compare_stress`) covers both on four seeds: 39 to 54 corrupted
   PATTERNs per seed (payload and trailer CRC errors, with and without capture), 30 to 46 of them
   caring for an unknown response bit, and 61 to 82 of the set's own packets lost ahead of a
-  discard-unload PATTERN, each held to a floor that every seed meets.
+  discard-unload PATTERN, each held to a floor that every seed meets. Its X-reaching compare fields
+  are bit errors placed on purpose, not random ones.
+- `fr_lbist` is 1,482 cells against its budget of 1,500 (`make synth`), so the margin is 18 cells;
+  harmless rewrites moved the count between 1,479 and 1,530 while it was designed. It has no clock
+  gates, because any gate in it delays the whole clock tree at layout, and the flops that take the
+  segment fields straight from the update data then miss hold by more than the flow can buffer (a
+  gated version of 1,397 cells stopped at clock tree synthesis).
+- The logic BIST tests run on the default build only (2 and 16 nodes, and the 4-node wrapper
+  build), not on the three reduced builds, which are linted and elaborated with `fr_lbist` in them.
+  The TAP stress sends START only with PATTERNS or SEED at zero, so it never starts a run.
+- LBIST stuck-at coverage of the sample core after 4,096 patterns is 95.68 percent, slightly below
+  the 95.85 percent of purely random chain loads behind the same mask (`make test`,
+  `test_lbist_coverage`); the figure is information and has no target.
+- `ScanBench.wait_returned` in the testbench reads the pad model's `rx_reached`, which can stay at
+  its old value until the next word returns after its target is set, so it can return early; the
+  comparison after it then fails on the short stream, so this can cause a false failure and never a
+  false pass.
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
-- `fr_node` has exactly the 188 ps of setup slack that the budget asks for, with no margin; its
-  worst path (ring valid to a mask clock-gate enable) is the one it had at 223 ps, mapped otherwise.
 - The wrapper tests do not run the reduced builds, rings of more than five nodes, a capture-segment
   update while a CONFIG waits for a capture, or a late acknowledge after a domain went dead, and
   they run 3 and 4 capture pulses only with random patterns in normal mode, not in the compare-mode
