@@ -135,10 +135,11 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 
 | Item | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,190 cells, 188 ps slack | `make synth` |
+| Per-core slot (`fr_node` with `fr_dcmp`, `fr_cmpt`) | 1,200 cells or fewer | 2,194 cells, 264 ps slack | `make synth` |
 | Core wrapper cell | at most 5 cells per cell (architecture budget) | 523 cells for 64 inputs and 64 outputs, 4.09 per cell, 700 ps slack | `make synth` |
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
-| `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,154 cells, 238 ps slack | `make synth` |
+| `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
+| `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
 | Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 188 ps, `fr_node`); whole `fr_top` 273 ps, but 182 ps on the release 1.0 revision (see the known issues) | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
@@ -146,6 +147,9 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 93.54 percent of lines and 95.34 percent of branches (2-job CI run of this revision's code), every cover point of the verification plan hit, 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 34 in the table (17 control, 17 data path), as run by CI on this revision's code: 28 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M37 to M40 were drawn over the core wrapper and its node and head lines (`dv/mutants.tsv`) | `make mutants` |
+| Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs | `make test` (`test_lbist_run`, `test_lbist_control`) |
+| Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
+| LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a shared machine, empty HOME, on this revision's code: 78.0 minutes (4,680 s), 153 passed, 0 failed (lint 55 s, elab 29 s, `make test` 3,270 s with 148 passed and 7 expected failures, coverage 4 s, mutants 1,276 s, formal 3,111 s beside test and mutants and done before them). Release 1.0: 86.4 minutes with 2 jobs. 8 jobs: 26.9 minutes (1,611 s, landing CI) on the revision that first added the core wrapper, before the last test additions | `bash .ci/run` |
 
@@ -155,49 +159,55 @@ other units on earlier revisions with the same RTL:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 6,018 | 415 | 0 |
-| `fr_node` | per-core slot | 2,190 | 188 | 0 |
+| `fr_host` | default | 6,056 | 309 | 0 |
+| `fr_node` | per-core slot | 2,194 | 264 | 0 |
 | `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
-| `fr_cap` | default | 1,324 | 875 | 0 |
-| `fr_tap` | default | 5,371 | 1,159 | 0 |
+| `fr_cap` | default | 1,309 | 856 | 0 |
+| `fr_tap` | default | 7,905 | 1,156 | 0 |
+| `fr_lbist` | default | 1,482 | 753 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
-| `fr_bira` | group 1 | 7,154 | 238 | 0 |
+| `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
 | `fr_top` | default, whole design | 78,037 | 273 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
-with the default memory list): group 0 4,244 cells and 473 ps, group 2 4,732 and 415 ps, group 3
-2,496 and 533 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites.
+with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
+2,613 and 549 ps. ABC moves these figures by about 130 cells and 70 ps with harmless rewrites. The
+final allocation starts a cycle after the step end from a register, and the lowest-column searches
+are trees, so every group keeps more than 400 ps alone.
 
-`make pnr` laid out all ten units, each from its `make synth` netlist, one flow config and one SDC
+`make pnr` laid out all eleven units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
 the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
 and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-`fr_coll` was laid out on the release 1.0 revision, and `fr_wrap`, `fr_node` and `fr_host` on the
-revision that adds the core wrapper (`fr_host` took 116 minutes with two threads on a busy machine).
-The other units were laid out on earlier revisions whose RTL of that unit is the same as now.
+`fr_lbist`, `fr_host`, `fr_tap`, `fr_node` and `fr_bira` were laid out on the RTL of this revision
+(two threads each, several flows at once), `fr_coll` on the release 1.0 revision and `fr_wrap` on
+the revision that adds the core wrapper. The other units were laid out on earlier revisions whose
+RTL of that unit is the same as now.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
 | `fr_coll` (1,024 x 64) | 638 / 1,174 | 355 / 461 | 27 / 29 |
 | `fr_grp` (group 1) | 393 / 962 | 763 / 1,092 | 10 / 21 |
 | `fr_cap` | 1,324 / 1,782 | 675 / 1,075 | 24 / 31 |
-| `fr_node` (per-core slot) | 2,190 / 2,721 | 338 / 414 | 15 / 31 |
+| `fr_node` (per-core slot) | 2,194 / 2,743 | 328 / 408 | 13 / 18 |
+| `fr_lbist` | 1,482 / 2,312 | 739 / 847 | 13 / 33 |
 | `fr_wrap` (64 in, 64 out) | 523 / 1,121 | 555 / 751 | 21 / 26 |
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
-| `fr_tap` | 5,371 / 7,335 | 997 / 1,214 | 31 / 21 |
-| `fr_host` | 6,018 / 7,281 | 265 / 771 | 28 / 32 |
-| `fr_bira` (group 1) | 7,154 / 8,463 | 61 / 811 | 26 / 38 |
+| `fr_tap` | 7,905 / 10,846 | 975 / 1,199 | 34 / 20 |
+| `fr_host` | 6,056 / 7,519 | 101 / 711 | 22 / 30 |
+| `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
 small memory list (46,329 cells) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
 the TAP test of IDCODE, BYPASS and the snapshot passes. Both passed on the RTL of this revision, which
 adds the core wrapper's outputs (3,742 s for the two with one job on a heavily loaded machine), and
-on the release 1.0 revision. The routed netlists are not simulated.
+on the release 1.0 revision. They were not run on the RTL of this revision, which adds `fr_lbist`
+and its two status outputs. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
 repository: 64 chains of 16 scan cells and 1,803 two-input gates (10,486 stuck-at faults). The test
@@ -318,5 +328,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
 - `make regression` took 34.4 minutes with four jobs on a shared machine on the release revision; it
-  was not timed on an idle one, and on this revision only its largest wrapper test was run (it
-  passed in 252 s).
+  was not timed on an idle one. It was not run on this revision, whose memory RTL changes in
+  `fr_bira` only (the BIRA unit tests and the small-list memory tests of `make test` passed on it),
+  so the default-list memory tests and the gate-level tests stand on earlier revisions.
