@@ -440,6 +440,36 @@ generator builds no CRC (L5).
      - ``fr_lbist``, ``fr_top``
      - BUSY and FAIL for the top segment and status outputs
 
+The PRPG holds the next two payload words, so a word is always ready and the
+head never waits on the generator. Its new 32 bits come from four taps within
+five bits of each other, one XOR layer deep. ``fr_lbist`` decodes a segment
+update a cycle after it arrives, from the held update data, so the wide field
+compares stay off the load enables. It has no clock gates: a gate delays the
+whole clock tree after CTS, and the 112 field flops that load straight from
+the update data then miss hold by up to 109 ps, more than the flow can buffer
+in a unit of this size.
+
+.. list-table:: Logic BIST figures from ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - ``fr_lbist``
+     -
+     - 1,482 cells, 753 ps slack
+   * - ``fr_host``
+     - 6,018 cells, 415 ps slack
+     - 6,056 cells, 309 ps slack
+   * - ``fr_tap``
+     - 5,371 cells, 1,159 ps slack
+     - 7,905 cells, 1,156 ps slack
+
+The TAP grows by the 176-bit segment register, its 114 queued write bits, 176
+more snapshot bits on each side of the crossing and 52 more update bits on
+each side. The host grows by its source mux and the compare flag of the
+CONFIG check.
+
 Memory test and repair
 ----------------------
 
