@@ -441,8 +441,8 @@ generator builds no CRC (L5).
      - BUSY and FAIL for the top segment and status outputs
 
 The PRPG holds the next two payload words, so a word is always ready and the
-head never waits on the generator. Its new 32 bits come from four taps within
-five bits of each other, one XOR layer deep. ``fr_lbist`` decodes a segment
+head never waits on the generator. Each of its new 32 bits is a four-input XOR of
+state bits within five places of each other. ``fr_lbist`` decodes a segment
 update a cycle after it arrives, from the held update data, so the wide field
 compares stay off the load enables. It has no clock gates: a gate delays the
 whole clock tree after CTS, and the 112 field flops that load straight from
