@@ -88,15 +88,17 @@ Times below were taken on a loaded machine.
    * - ``fr_host.prove``
      - a PATTERN header on the ring only while the head is configured, and
        only after a CONFIG left on the ring with COMMIT; pads, ring return,
-       capture side and TCK writes free, ``NUM_NODES`` 2
+       capture side and TCK writes free, the logic BIST inputs held low,
+       ``NUM_NODES`` 2; a second lemma keeps every ring packet closed while the
+       head is between packets or skipping one
      - abc pdr
      - unbounded
-     - PASS, 22 s
+     - PASS, 4 s
    * - ``fr_host.cover``
      - a PATTERN header reaches the ring, so the proof above is not vacuous
      - smtbmc boolector
      - 60 steps
-     - both cover points reached (steps 15 and 57), about 7 min
+     - both cover points reached (steps 15 and 57), about 4 min
    * - ``fr_fuse.otp``
      - no program pulse on a fuse bit while it is burned
      - smtbmc yices, k-induction
