@@ -140,7 +140,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 188 ps, `fr_node`); whole `fr_top` 273 ps, but 182 ps on the release 1.0 revision (see the known issues) | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps); whole `fr_top` 307 ps, and 368 and 355 ps under two harmless rewrites made on copies (an `fr_mbist` block moved below another, an `fr_fuse` block moved above another). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
@@ -153,9 +153,9 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a shared machine, empty HOME, on this revision's code: 78.0 minutes (4,680 s), 153 passed, 0 failed (lint 55 s, elab 29 s, `make test` 3,270 s with 148 passed and 7 expected failures, coverage 4 s, mutants 1,276 s, formal 3,111 s beside test and mutants and done before them). Release 1.0: 86.4 minutes with 2 jobs. 8 jobs: 26.9 minutes (1,611 s, landing CI) on the revision that first added the core wrapper, before the last test additions | `bash .ci/run` |
 
-`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_host`, `fr_node`, `fr_wrap`
-and `fr_top` were synthesized on the RTL of this revision, `fr_coll` on that of release 1.0, and the
-other units on earlier revisions with the same RTL:
+`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_lbist`, `fr_host`,
+`fr_tap`, `fr_cap`, `fr_node`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision,
+`fr_coll` on that of release 1.0, and the other units on earlier revisions with the same RTL:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
@@ -170,7 +170,7 @@ other units on earlier revisions with the same RTL:
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
-| `fr_top` | default, whole design | 78,037 | 273 | 0 |
+| `fr_top` | default, whole design | 81,264 | 307 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
