@@ -334,6 +334,7 @@ module fr_host_miter #(
       (u_gold.unconfigured_q == u_gate.unconfigured_q) &&
       (u_gold.word_valid_q == u_gate.word_valid_q) &&
       (u_gold.word_opened_q == u_gate.word_opened_q) &&
+      (u_gold.word_generated_q == u_gate.word_generated_q) &&
       (u_gold.words_left_q == u_gate.words_left_q);
 
   wire unconfigured = u_gold.unconfigured_q;

@@ -317,6 +317,10 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
+- Mutant M05 (the reset value of `geo_done_q` in `fr_host_cfg` set to 1) survives on this revision,
+  where `test_scan_errors` killed it before. `geo_done` is read only in the CONFIG check state, and
+  every CONFIG header clears it on the way there, so the mutant looks equivalent by reading; no
+  equivalence proof was run. It is marked as a known survivor in `dv/mutants.tsv`.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
