@@ -1062,9 +1062,11 @@ unit's ports.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 34 one-line faults drawn by ``tools/mutants.py``
+``dv/mutants.tsv`` holds 40 one-line faults drawn by ``tools/mutants.py``
 (half in control logic; M37 to M40 come from a later draw over the lines that
-the core wrapper added or changed), each with the test that should catch it. They are
+the core wrapper added or changed, and M41 to M46 from one over ``fr_lbist``
+and the lines changed since the core wrapper), each with the test that should
+catch it. They are
 deliberate test bugs, applied to a copy of the tree, never to the product.
 ``make mutants`` runs each on its copy; a mutant is killed when one of its
 tests fails on a check (an error of the test environment, such as a missing
@@ -1088,7 +1090,11 @@ two cycles later, because ``fr_host`` alone does differ at its ports. For
 each miter an unchanged copy passes and a fault on a nearby line is reported
 different. M36 (the OTP bit index's reset value) is killed by the OTP model's
 check of the idle address and bit. M11 and M23 are waived: they differ at
-``fr_mbist``'s ports only in reset and the cycle after it. Rows whose line has
+``fr_mbist``'s ports only in reset and the cycle after it. M05 (the reset
+value of the CONFIG checker's done flag) survives since the head gained its
+logic BIST source and is listed as a known survivor: the flag is read only in
+the CONFIG check state, which every CONFIG header enters through a start that
+clears it, so it looks equivalent by reading, but no proof has been run. Rows whose line has
 gone from the RTL leave the table, and later draws add rows to keep 30.
 
 What was run
