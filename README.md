@@ -145,13 +145,13 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 93.54 percent of lines and 95.34 percent of branches (2-job CI run of this revision's code), every cover point of the verification plan hit, 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 34 in the table (17 control, 17 data path), as run by CI on this revision's code: 28 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M37 to M40 were drawn over the core wrapper and its node and head lines (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.04 percent of lines and 95.61 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (the six of `fr_lbist` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 40 in the table (20 control, 20 data path), as run by CI on this revision: 33 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it), 1 survives as a listed known issue (M05, see below). M41 to M46 were drawn over `fr_lbist` and the lines changed since the core wrapper, and all six are killed (`dv/mutants.tsv`) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 2 jobs, pinned to two cores of a shared machine, empty HOME, on this revision's code: 78.0 minutes (4,680 s), 153 passed, 0 failed (lint 55 s, elab 29 s, `make test` 3,270 s with 148 passed and 7 expected failures, coverage 4 s, mutants 1,276 s, formal 3,111 s beside test and mutants and done before them). Release 1.0: 86.4 minutes with 2 jobs. 8 jobs: 26.9 minutes (1,611 s, landing CI) on the revision that first added the core wrapper, before the last test additions | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.4 minutes (866 s), 167 passed, 0 failed (lint 14 s, elab 8 s, `make test` 578 s with 162 passed and 7 expected failures, coverage 2 s, mutants 242 s, formal 425 s beside test and mutants), while a 2-job run used two of the eight cores. 2 jobs: see the known issues | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_lbist`, `fr_host`,
 `fr_tap`, `fr_cap`, `fr_node`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision,
@@ -324,10 +324,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 8 jobs was timed only on the revision that first added the core wrapper (26.9 minutes),
-  not on release 1.0 alone and not since the TAP stress and wrapper tests grew (their 2-job time is
-  in the CI row above). The release revision's head proof uses pdr's anytime schedule, whose time
-  slices make it depend on machine load; this revision runs it as one output without that schedule.
+- CI with 2 jobs was not timed on the final code of this revision. A 2-job run pinned to two cores
+  was started on the revision before the head miter's last register was added (so its mutant stage
+  reports the two head proofs as failing) while the 8-job run used the machine as well.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
