@@ -327,6 +327,8 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - CI with 2 jobs was not timed on the final code of this revision. A 2-job run pinned to two cores
   was started on the revision before the head miter's last register was added (so its mutant stage
   reports the two head proofs as failing) while the 8-job run used the machine as well.
+- The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
+  depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once).
