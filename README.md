@@ -151,7 +151,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.4 minutes (866 s), 167 passed, 0 failed (lint 14 s, elab 8 s, `make test` 578 s with 162 passed and 7 expected failures, coverage 2 s, mutants 242 s, formal 425 s beside test and mutants), while a 2-job run used two of the eight cores. 2 jobs: see the known issues | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.4 minutes (866 s), 167 passed, 0 failed (lint 14 s, elab 8 s, `make test` 578 s with 162 passed and 7 expected failures, coverage 2 s, mutants 242 s, formal 425 s beside test and mutants), while a 2-job run used two of the eight cores. 2 jobs, pinned to two cores (`taskset`), empty HOME, on the revision before the head miter's last register: 44.0 minutes (2,641 s; `make test` 1,896 s, mutants 655 s, formal 1,405 s beside them), 166 passed and 1 failed (see the known issues) | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow). `fr_lbist`, `fr_host`,
 `fr_tap`, `fr_cap`, `fr_node`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision,
@@ -324,9 +324,10 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 2 jobs was not timed on the final code of this revision. A 2-job run pinned to two cores
-  was started on the revision before the head miter's last register was added (so its mutant stage
-  reports the two head proofs as failing) while the 8-job run used the machine as well.
+- CI with 2 jobs was timed on the revision before the head miter's last register was added, not on
+  the final code, while the 8-job run used the machine as well. Its one failed step was the mutant
+  stage, on the M17 and M19 proofs that the added register settles and on M05, which the final table
+  lists as a known survivor. Both runs shared the machine, so neither time is of an idle one.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
