@@ -35,7 +35,7 @@ lint-fr_wrap:
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_wrap
 
 regcheck:
-	$(PYTHON) tools/check_regs.py rtl/include/fr_seg.vh sw/fr_regs.h
+	$(PYTHON) tools/check_regs.py rtl/include/fr_seg.vh rtl/include/fr_axi.vh sw/fr_regs.h
 
 elab: $(ELAB_TARGETS) elab-fr_wrap
 

@@ -48,6 +48,9 @@ Each reset may be applied alone.
        leaves the TCK side while ``trst_n`` is low. ``clk`` side registers keep
        their values. An update in flight is delivered whole or lost, and
        updates still queued on the TCK side are dropped.
+   * - ``axi_rst_n`` alone
+     - The AXI port ends its bursts with no response and leaves the rest of
+       the block alone, as described under AXI access.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 ``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
@@ -147,6 +150,19 @@ Top-level ports
      - out
      - 1
      - Status outputs, the same bits as in the top segment.
+   * - ``axi_rst_n``, ``axi_en``
+     - in
+     - 1
+     - Reset of the AXI port's handshake state, and the port enable from the
+       SoC's security logic (see AXI access). Both are asynchronous.
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
+     - in, out
+     - AXI4
+     - AXI4 subordinate on ``clk``: ``awid``, ``awaddr`` (12), ``awlen``,
+       ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``,
+       ``awqos``, ``awvalid``, ``awready``; ``wdata`` (32), ``wstrb``,
+       ``wlast``, ``wvalid``, ``wready``; ``bid``, ``bresp``, ``bvalid``,
+       ``bready``; the read channels likewise. IDs are AXI_ID_W bits.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -168,7 +184,13 @@ Top-level ports
      - One 32-bit entry per memory.
    * - ``IDCODE``
      - ``32'h1F0DF001``
-     - Value of the IDCODE register.
+     - Value of the IDCODE register and of the AXI ID register.
+   * - ``AXI_ID_W``
+     - 4
+     - Width of the AXI IDs.
+   * - ``RET_DEPTH``
+     - 32
+     - Words of the PKT_OUT queue, 2 to 256.
 
 Three build options remove logic. ``FR_NO_COMPARE`` removes on-chip compare,
 and a CONFIG word with compare mode set is then rejected. ``FR_RELOAD_ONLY``
@@ -767,8 +789,12 @@ PENDING set. A second update that writes 1 replaces it, SETTLE reads 1 once
 that update has crossed, and no capture runs with a SETTLE of 3. The second update is still applied at
 the next quiet point like any other, so PENDING stays set until then. A
 capture-segment CLEAR is never ignored and also applies the field values sent
-with it. The host segment has action bits only, so a host update without one
-is ignored.
+with it. The host segment's SOURCE and KEEP are shadow fields in the same
+way: a host update without an action bit whose SOURCE and KEEP equal the
+values that they read back (the last written) is ignored, and any other host
+update replaces the pending one and is applied at the next quiet point. The
+action bits and the values of SOURCE and KEEP that it carries are applied
+together.
 
 Bus efficiency
 ~~~~~~~~~~~~~~
@@ -1765,7 +1791,7 @@ updates are deferred as described above.
    * - 1
      - host
      - 64
-     - 2
+     - 4
    * - 2
      - capture
      - 64
@@ -1863,6 +1889,15 @@ updates are deferred as described above.
      - FORCE_UNCONFIGURED
      - action
      - makes the head unconfigured
+   * - 2
+     - SOURCE
+     - write
+     - head input: 0 the pads, 1 the AXI PKT_IN queue (0 after reset)
+   * - 3
+     - KEEP
+     - write
+     - keep returned words in the AXI PKT_OUT queue while SOURCE is 1 (0
+       after reset)
    * - 15:8 to 55:48
      - DROP
      - read
@@ -1871,6 +1906,14 @@ updates are deferred as described above.
      - PENDING, UNCONFIGURED, RESYNC, HOLD
      - read
      - update waiting, head states, capture hold armed
+   * - 60, 61
+     - SOURCE_ACTIVE, KEEP_ACTIVE
+     - read
+     - SOURCE and KEEP in effect
+   * - 62
+     - CREDIT_WAIT
+     - read
+     - the PKT_OUT credit holds back a ring word (see AXI access)
 
 .. list-table:: Capture segment
    :header-rows: 1
@@ -2117,6 +2160,276 @@ SENSE of 2 and a blank array the bound is 5,138 cycles, about 9.6 us.
 The write fields reset to zero. The rules for START, ABORT and the other
 updates are given under Logic BIST.
 
+AXI access
+----------
+
+In-field software reaches the block through an AXI4 subordinate port on
+``clk``, with no tester and no TCK. It reads and writes every segment through
+memory-mapped registers, sends packets into the head through the PKT_IN window
+and reads the returned packets from the PKT_OUT window. With logic BIST this
+is a complete in-field test: software sends a CONFIG and a MASK, starts a run
+and reads PASS or FAIL. MBIST, BIRA and fuse runs need only the segment
+registers. The port and its queues are in ``fr_axi``.
+
+Port
+~~~~
+
+The port has 32-bit data, a 12-bit byte address (one 4 KB region) and IDs of
+AXI_ID_W bits. It takes one write burst and one read burst at a time, each to
+completion (its last B or R beat), and reads and writes are independent of
+each other. Inside a burst it moves one beat per cycle while the master is
+ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
+beat, and BRESP and RRESP are OKAY or SLVERR (EXOKAY is never given).
+
+* INCR and FIXED bursts of 1 to 256 beats are supported. A WRAP burst, or a
+  burst whose AxSIZE is not 4 bytes, completes with SLVERR on every beat and
+  has no effect.
+* An exclusive access (AxLOCK set) is done as a normal one and answered OKAY,
+  which tells the master that exclusive access is not supported.
+* AxCACHE, AxPROT and AxQOS are ignored, and address bits 1:0 are ignored, so
+  every beat is a whole word. Reads always return whole words.
+* A burst is decided by the address of its first beat. A burst that starts in
+  PKT_IN or PKT_OUT is a queue burst, and every one of its beats moves one
+  queue word whatever its address. Any other burst is a register burst, and
+  each of its beats goes to its own address (the same address in a FIXED
+  burst, the next word in an INCR burst).
+* ``axi_en`` passes a two-flop synchronizer and is sampled at each address
+  handshake. A burst accepted while it reads low completes with SLVERR on
+  every beat, has no effect and reads zero. A burst accepted while it reads
+  high completes normally even if ``axi_en`` falls during it.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - ``0x000``
+     - ID
+     - read
+     - the IDCODE value
+   * - ``0x004``
+     - STATUS
+     - read
+     - see below
+   * - ``0x008``
+     - IN_TAKEN
+     - read
+     - PKT_IN words that the head has taken, modulo 65,536, in bits 15:0
+   * - ``0x010`` to ``0x01C``
+     - IMAGE 0 to 3
+     - read, write
+     - 128-bit write image, word ``i`` at ``0x010 + 4i`` holding image bits
+       ``32i + 31`` to ``32i``, written with byte strobes
+   * - ``0x020``
+     - UPDATE
+     - write
+     - a segment number 0 to 6 in bits 2:0, other bits zero, sends the image's
+       low bits to that segment as one update
+   * - ``0x100 + 0x20 s + 4i``
+     - segment ``s`` view, word ``i``
+     - read
+     - bits ``32i + 31`` to ``32i`` of segment ``s``'s read view, for ``s`` from 0
+       to 6 and ``i`` from 0 to 7, zero past the segment's length
+   * - ``0x800`` to ``0xBFC``
+     - PKT_IN
+     - write
+     - every beat is one packet word for the head
+   * - ``0xC00`` to ``0xFFC``
+     - PKT_OUT
+     - read
+     - every beat takes one returned word
+
+.. list-table:: STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 7:0
+     - IN_FREE
+     - free words in the PKT_IN queue (4 when empty)
+   * - 16:8
+     - OUT_HELD
+     - words held in the PKT_OUT queue
+   * - 24, 25
+     - SOURCE, KEEP
+     - SOURCE_ACTIVE and KEEP_ACTIVE of the host segment
+   * - 26
+     - PENDING
+     - the host segment's PENDING
+   * - 27
+     - LBIST_BUSY
+     - the LBIST segment's BUSY
+   * - 28
+     - CREDIT_WAIT
+     - the host segment's CREDIT_WAIT
+
+A segment view reads the same bits that a Capture-DR of that segment loads,
+but taken in the cycle of the read instead of from the TCK side's snapshot. A
+field that spans two words can change between two reads, and software reads
+it again when that matters.
+
+The following complete with SLVERR and have no effect: a write to ID, STATUS,
+IN_TAKEN, a segment view or PKT_OUT; a read of UPDATE or PKT_IN; any access
+to an offset that the register table does not list (``0x00C``, ``0x024`` to
+``0x0FC``, ``0x1E0`` to ``0x7FC``); a write to UPDATE with WSTRB other than
+``0xF`` or a segment number above 6. A read that fails returns zero. In a
+register burst each beat fails or succeeds alone, every failing beat has no
+effect, and the burst's B response is SLVERR if any of its beats failed. A
+beat of a register burst that lands in PKT_IN or PKT_OUT fails. A write burst
+that starts in PKT_OUT fails whole. The queue bursts have the further rules
+given under Packet path.
+
+Segment updates
+~~~~~~~~~~~~~~~
+
+Every unit takes its segment updates from one update bus on ``clk``, which
+``fr_axi`` drives. It carries the updates that cross from the TAP and those
+that UPDATE writes make, registered, one pulse per update, and never sends two
+pulses less than UPD_GAP (4) cycles apart. A TAP update that arrives inside
+the gap waits in a one-entry register and is sent first when the gap ends. A
+TAP update and an UPDATE write that are ready in the same cycle go TAP first.
+So updates reach the units in the order in which they reach ``fr_axi``. The
+TAP crossing delivers at most one update every 6 TCK cycles, so the
+one-entry register never overflows.
+
+An UPDATE write sends IMAGE bits ``WR - 1`` to 0 as the update of segment
+``s``, where WR is that segment's write width, exactly as a TAP update of
+segment ``s`` with the same write fields. Its write response comes UPD_GAP
+cycles after its pulse, and every unit shows an update's effect in its read
+view within UPD_GAP cycles of the pulse (PENDING or BUSY set, DONE cleared,
+REFUSED set or cleared, the new field values). So a read whose address
+handshake comes in the cycle of the UPDATE's B handshake or later sees the
+update. For example, an UPDATE that sets MBIST START is answered only once
+MBIST_BUSY reads 1 (or REFUSED, when it was refused).
+
+A unit treats an update from AXI exactly as one from the TAP: the same
+deferral, refusals, PENDING and REFUSED bits, and the same rule that an
+update without an action bit that writes back the values read is ignored.
+UPD_COUNT in the top segment counts TAP updates only. The TAP and the port
+are not locked against each other, so only one of them should drive a test at
+a time. Every update writes every write field of its segment, so software
+reads the segment view, changes its fields in the image and writes the image
+back. The image is not changed by an UPDATE, so it can be sent again.
+
+Packet path
+~~~~~~~~~~~
+
+The host segment's SOURCE field selects the head's input: the pads (0, after
+reset) or the PKT_IN queue (1). KEEP (1) asks that returned packets also be
+kept for software in the PKT_OUT queue. Both are shadow fields like the
+capture segment's: they read back the last value written, whether pending or
+in effect, and a host update without an action bit whose SOURCE and KEEP equal
+the values read back is ignored, so a read-back scan never undoes a pending
+change. Any other host update is deferred and applied at the quiet point as
+described under TCK updates of the host and capture segments, so the source
+changes only at a packet boundary with the ring empty and no capture armed or
+running. SOURCE_ACTIVE and KEEP_ACTIVE in the host segment and SOURCE and KEEP
+in STATUS show the values in effect. Software waits for STATUS to show SOURCE
+1 before it sends its first packet.
+
+While SOURCE is 1, ``in_ready`` stays low and the head takes its words from
+the PKT_IN queue (4 words), which takes one word per PKT_IN beat and holds
+WREADY low while it is full. The head handles these words exactly as pad
+words: hunt, checks, CRC-16, repack, pacing, capture hold, drops and
+counters, and the update stop at a packet boundary. A host or capture update,
+or a logic BIST start, stops the queue at the next packet boundary as it
+stops the pads, and words of an accepted burst past that boundary wait in the
+queue (WREADY low once it is full). IN_TAKEN counts every word that the head
+takes from the queue.
+
+A PKT_IN write burst is checked once, at its address handshake. It is refused
+whole, with every beat taken and dropped and one SLVERR response, when
+``axi_en`` reads low, SOURCE in effect is 0, a logic BIST run is in progress
+(BUSY), it is a WRAP burst or AWSIZE is not 4 bytes, or it is an INCR burst
+that runs past ``0xBFC``. An accepted burst can still be cut, which empties
+the PKT_IN queue, takes and drops the rest of the burst, and answers it with
+SLVERR. There are three cuts:
+
+* The quiet point grants a logic BIST run.
+* The quiet point applies a host update that changes SOURCE from 1 to 0.
+* A PKT_IN beat arrives with WSTRB other than ``0xF``. That beat is dropped
+  with the rest.
+
+The first two also empty the queue when no burst is in progress (the burst
+that filled it has already had its OKAY). A host or capture update that
+leaves SOURCE at 1 is no cut, and the queued words go on after it. After a
+cut, software reads IN_TAKEN and sends again from the first word that the
+head did not take, so no word is lost or taken twice. For example, software
+sends a 200-word PATTERN and then a CONFIG in one 256-beat burst and writes
+SOURCE 0 by UPDATE during the burst. The head finishes the PATTERN, the pads
+stop at its trailer, the next words wait in the queue, and the quiet point
+changes SOURCE and cuts the burst. IN_TAKEN has grown by 202 (header,
+payload and trailer), and the CONFIG is sent again, from the pads or from
+PKT_IN once SOURCE is 1 again.
+
+Returned words always leave on ``out_valid`` and ``out_data``. While SOURCE
+and KEEP are both in effect and no logic BIST run is in progress, every word
+that leaves there is also written to the PKT_OUT queue (RET_DEPTH words, 32 by
+default), and each PKT_OUT read beat takes the oldest word. A read beat on an
+empty queue returns zero with SLVERR and takes nothing. A returned packet lies
+in PKT_OUT as its words, header to trailer, so software finds packets by the
+lengths it sent. Logic BIST packets are never kept.
+
+The ring cannot stall, so while words are kept the head sends a ring word
+only while PKT_OUT has room for that word, for every ring word in flight and
+for every word that the tail holds. PKT_OUT therefore never overflows and no
+returned word is lost, which holds because a packet never returns more words
+on ``out_data`` than it took on the ring. When this credit holds the head back
+with a word to send, CREDIT_WAIT is 1. With KEEP at 0 there is no credit and
+no queue write, so software that checks results on chip (compare mode or
+logic BIST) streams at the full bus rate.
+
+With KEEP at 1, software must read PKT_OUT while it writes PKT_IN, and must
+read it until every packet it sent has returned before it waits on any
+PENDING, DONE or STATUS change. The credit can hold the head in the middle of
+a packet, and every quiet point needs a packet boundary with the ring empty.
+For example, software that sends a CONFIG, a MASK and a START with KEEP at 1
+and then polls LBIST PENDING without reading PKT_OUT waits for ever once
+PKT_OUT is full. CREDIT_WAIT reads 1 while it waits, and the run is granted
+once PKT_OUT has been read. STATUS gives IN_FREE and OUT_HELD for writing and
+reading in chunks that fit.
+
+Resets
+~~~~~~
+
+The port's handshake and response state is reset by ``axi_rst_n``, the
+interconnect's reset, through a reset synchronizer. The queues, the image,
+IN_TAKEN and the update bus are reset by ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What it does at the port
+   * - ``rst_n`` alone
+     - The PKT_IN and PKT_OUT queues are emptied, IN_TAKEN and the image are
+       cleared, SOURCE and KEEP return to 0 (pads, not kept), and the TAP
+       update waiting in the one-entry register is dropped. While ``rst_n``
+       is low the port accepts no new address. A burst already accepted
+       completes with SLVERR on every remaining beat (write beats taken and
+       dropped, read beats zero), also an UPDATE write waiting for its pulse
+       or its response, and then every ready stays low until ``rst_n`` is
+       released. The first address can be accepted in the first cycle after
+       the synchronized reset is released.
+   * - ``axi_rst_n`` alone
+     - The port accepts nothing while it is low, ends its bursts with no
+       response and has no response pending, as the interconnect is reset with
+       it. Every VALID and READY of the port is low. The queues, the image,
+       IN_TAKEN and the packet path are not changed, so queued PKT_IN words go
+       on to the head. An UPDATE write whose pulse has not been sent is
+       dropped, and one whose pulse has been sent stands. A word that a read
+       beat had already taken from PKT_OUT is lost.
+   * - ``trst_n`` alone
+     - The port and the queues are not affected. A TAP update still in the
+       crossing is lost as before, and one already in the one-entry register
+       is delivered.
+
+Every AXI error is reported by SLVERR on the access that caused it and changes
+nothing. Packet errors are the head's, counted and reported as for pad packets.
+
 Requests that meet
 ------------------
 
@@ -2200,3 +2513,44 @@ Requests that meet
      - The run goes on, and CAP_FAULT is set in the LBIST segment.
    * - Pad words offered during a run
      - They wait with ``in_ready`` low and are taken after the run.
+   * - A TAP update and an AXI UPDATE write ready in the same cycle
+     - The TAP update is sent first and the UPDATE UPD_GAP cycles later, so
+       for one segment the UPDATE's values are the ones that stay.
+   * - A TAP update that arrives within UPD_GAP cycles of the last pulse
+     - It waits in the one-entry register and is sent when the gap ends,
+       ahead of any UPDATE write that waits.
+   * - Two UPDATE writes to one segment back to back
+     - Each is one update, at least UPD_GAP cycles apart, decided by the unit
+       in order as two TAP updates would be. The second write is accepted
+       only after the first one's response.
+   * - A read right after an UPDATE write response
+     - It sees the update's effect (PENDING or BUSY set, DONE cleared,
+       REFUSED set or cleared, the new field values).
+   * - A read-back scan or read-modify-write of the host segment while a
+       SOURCE or KEEP change is pending
+     - Ignored, because it writes back the values read, so the change stays
+       pending and is applied at the quiet point.
+   * - A SOURCE change while pad words stream
+     - The packet whose header the pads have given is taken whole, the pads
+       stop, and the source changes at the quiet point. Words offered on the
+       pads after that wait with ``in_ready`` low.
+   * - A SOURCE change from 1 to 0 while a PKT_IN burst is in the middle of a
+       packet
+     - The head takes the rest of that packet from the queue, the queue stops
+       at the packet's trailer, and the quiet point changes the source and
+       cuts the burst (SLVERR, queue emptied, IN_TAKEN tells where to resume).
+   * - A logic BIST START or a host or capture update while a PKT_IN burst is
+       in the middle of a packet
+     - The queue stops at the packet's trailer as the pads would. A grant
+       cuts the burst; an update that leaves SOURCE at 1 does not, and the
+       queued words go on after it.
+   * - A PKT_IN burst whose address handshake comes while a START is pending
+     - Accepted, since no run is in progress yet. Its words wait in the
+       queue, and the grant cuts it.
+   * - PKT_IN and PKT_OUT bursts at the same time
+     - Independent. With KEEP at 1 the PKT_IN words stop while PKT_OUT is
+       full, and go on as it is read.
+   * - ``rst_n`` in the middle of an AXI burst
+     - The burst completes with SLVERR and no effect on its remaining beats,
+       so the master's next access on the same ID is answered normally once
+       ``rst_n`` is released.

@@ -1,4 +1,4 @@
-/* Froe-DFT segment network: TAP instructions, segments and field positions */
+/* Froe-DFT segment network and AXI register map: TAP instructions, segments, field positions, AXI offsets */
 
 #ifndef FR_REGS_H
 #define FR_REGS_H
@@ -26,7 +26,7 @@
 #define FR_SEG_TOP_W 32
 #define FR_SEG_TOP_WR_W 1
 #define FR_SEG_HOST_W 64
-#define FR_SEG_HOST_WR_W 2
+#define FR_SEG_HOST_WR_W 4
 #define FR_SEG_CAP_W 64
 #define FR_SEG_CAP_WR_W 53
 #define FR_SEG_MBIST_W 96
@@ -64,12 +64,21 @@
 /* host */
 #define FR_HOST_CLEAR_COUNTERS 0
 #define FR_HOST_FORCE_UNCONFIGURED 1
+#define FR_HOST_SOURCE 2
+#define FR_HOST_KEEP 3
 #define FR_HOST_DROP_LSB 8
 #define FR_HOST_DROP_W 8
 #define FR_HOST_PENDING 56
 #define FR_HOST_UNCONFIGURED 57
 #define FR_HOST_RESYNC 58
 #define FR_HOST_HOLD 59
+#define FR_HOST_SOURCE_ACTIVE 60
+#define FR_HOST_KEEP_ACTIVE 61
+#define FR_HOST_CREDIT_WAIT 62
+
+/* host SOURCE values */
+#define FR_HOST_SOURCE_PADS 0
+#define FR_HOST_SOURCE_AXI 1
 
 /* capture sequencer */
 #define FR_CAP_SETTLE_LSB 0
@@ -171,5 +180,51 @@
 #define FR_LB_COMPLETED_W 16
 #define FR_LB_SIGNATURE_LSB 138
 #define FR_LB_SIGNATURE_W 32
+
+/* AXI register map: byte offsets in the 4 KB region */
+#define FR_AXI_ADDR_W 12
+#define FR_AXI_ID 0x000
+#define FR_AXI_STATUS 0x004
+#define FR_AXI_IN_TAKEN 0x008
+#define FR_AXI_IMAGE 0x010
+#define FR_AXI_IMAGE_WORDS 4
+#define FR_AXI_UPDATE 0x020
+#define FR_AXI_SEG_VIEW 0x100
+#define FR_AXI_SEG_STRIDE 0x020
+#define FR_AXI_SEG_WORDS 8
+#define FR_AXI_PKT_IN 0x800
+#define FR_AXI_PKT_IN_LAST 0xBFC
+#define FR_AXI_PKT_OUT 0xC00
+#define FR_AXI_PKT_OUT_LAST 0xFFC
+
+/* AXI STATUS register */
+#define FR_AXI_ST_IN_FREE_LSB 0
+#define FR_AXI_ST_IN_FREE_W 8
+#define FR_AXI_ST_OUT_HELD_LSB 8
+#define FR_AXI_ST_OUT_HELD_W 9
+#define FR_AXI_ST_SOURCE 24
+#define FR_AXI_ST_KEEP 25
+#define FR_AXI_ST_PENDING 26
+#define FR_AXI_ST_LBIST_BUSY 27
+#define FR_AXI_ST_CREDIT_WAIT 28
+
+/* AXI IN_TAKEN and UPDATE registers */
+#define FR_AXI_IN_TAKEN_W 16
+#define FR_AXI_UPDATE_SEG_W 3
+
+/* AXI burst types and responses */
+#define FR_AXI_BURST_FIXED 0x0
+#define FR_AXI_BURST_INCR 0x1
+#define FR_AXI_BURST_WRAP 0x2
+#define FR_AXI_SIZE_WORD 0x2
+#define FR_AXI_RESP_OKAY 0x0
+#define FR_AXI_RESP_SLVERR 0x2
+
+/* update spacing in clk cycles, queue depths */
+#define FR_UPD_GAP 4
+#define FR_AXI_RET_DEPTH 32
+#define FR_AXI_RET_MAX 256
+#define FR_AXI_RET_W 9
+#define FR_AXI_IN_DEPTH 4
 
 #endif

@@ -1,14 +1,14 @@
 #!/usr/bin/env python3
-"""Check that sw/fr_regs.h defines exactly the localparams of rtl/include/fr_seg.vh.
+"""Check that sw/fr_regs.h defines exactly the localparams of rtl/include/fr_seg.vh and fr_axi.vh.
 
-Usage: check_regs.py [VH_FILE HEADER_FILE]
+Usage: check_regs.py [VH_FILE ... HEADER_FILE]
 """
 import re
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-VH = ROOT / "rtl/include/fr_seg.vh"
+VHS = [ROOT / "rtl/include/fr_seg.vh", ROOT / "rtl/include/fr_axi.vh"]
 HEADER = ROOT / "sw/fr_regs.h"
 
 LOCALPARAM = re.compile(r"localparam\s+(?:\[\s*\d+\s*:\s*\d+\s*\]\s*)?(\w+)\s*=\s*([^;]+?)\s*;$")
@@ -105,23 +105,29 @@ def parse_header(path, errors):
 
 
 def main(argv):
-    vh, header = (Path(argv[0]), Path(argv[1])) if len(argv) == 2 else (VH, HEADER)
+    vhs, header = ([Path(a) for a in argv[:-1]], Path(argv[-1])) if len(argv) >= 2 else (VHS, HEADER)
     errors = []
-    for path in (vh, header):
+    for path in (*vhs, header):
         if not path.is_file():
             errors.append(f"missing: {path}")
     if errors:
         print("\n".join(errors))
         return 1
-    verilog = parse_vh(vh, errors)
+    verilog = {}
+    for vh in vhs:
+        for name, value in parse_vh(vh, errors).items():
+            if name in verilog:
+                errors.append(f"{vh.name}: {name} is defined twice")
+            verilog[name] = value
     c_names = parse_header(header, errors)
+    vh_names = ", ".join(vh.name for vh in vhs)
     for name in sorted(set(verilog) - set(c_names)):
-        errors.append(f"only in {vh.name}: {name} = {verilog[name]}")
+        errors.append(f"only in {vh_names}: {name} = {verilog[name]}")
     for name in sorted(set(c_names) - set(verilog)):
         errors.append(f"only in {header.name}: {name} = {c_names[name]}")
     for name in sorted(set(verilog) & set(c_names)):
         if verilog[name] != c_names[name]:
-            errors.append(f"{name}: {vh.name} has {verilog[name]}, {header.name} has {c_names[name]}")
+            errors.append(f"{name}: {vh_names} has {verilog[name]}, {header.name} has {c_names[name]}")
     if errors:
         print("\n".join(errors))
         return 1

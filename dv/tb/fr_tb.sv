@@ -33,21 +33,60 @@ module fr_tb #(
     output wire                    sts_scan_fail,
     output wire                    sts_cap_fault,
     output wire                    sts_lbist_busy,
-    output wire                    sts_lbist_fail
+    output wire                    sts_lbist_fail,
+    input  wire                    axi_rst_n,
+    input  wire                    axi_en,
+    input  wire [             3:0] axi_awid,
+    input  wire [            11:0] axi_awaddr,
+    input  wire [             7:0] axi_awlen,
+    input  wire [             2:0] axi_awsize,
+    input  wire [             1:0] axi_awburst,
+    input  wire                    axi_awlock,
+    input  wire [             3:0] axi_awcache,
+    input  wire [             2:0] axi_awprot,
+    input  wire [             3:0] axi_awqos,
+    input  wire                    axi_awvalid,
+    output wire                    axi_awready,
+    input  wire [            31:0] axi_wdata,
+    input  wire [             3:0] axi_wstrb,
+    input  wire                    axi_wlast,
+    input  wire                    axi_wvalid,
+    output wire                    axi_wready,
+    output wire [             3:0] axi_bid,
+    output wire [             1:0] axi_bresp,
+    output wire                    axi_bvalid,
+    input  wire                    axi_bready,
+    input  wire [             3:0] axi_arid,
+    input  wire [            11:0] axi_araddr,
+    input  wire [             7:0] axi_arlen,
+    input  wire [             2:0] axi_arsize,
+    input  wire [             1:0] axi_arburst,
+    input  wire                    axi_arlock,
+    input  wire [             3:0] axi_arcache,
+    input  wire [             2:0] axi_arprot,
+    input  wire [             3:0] axi_arqos,
+    input  wire                    axi_arvalid,
+    output wire                    axi_arready,
+    output wire [             3:0] axi_rid,
+    output wire [            31:0] axi_rdata,
+    output wire [             1:0] axi_rresp,
+    output wire                    axi_rlast,
+    output wire                    axi_rvalid,
+    input  wire                    axi_rready
 );
 
-  wire [     NUM_NODES-1:0] core_shift;
-  wire [  64*NUM_NODES-1:0] core_si;
-  wire [  64*NUM_NODES-1:0] core_so;
-  wire [   NUM_DOMAINS-1:0] cap_req;
-  wire [ 2*NUM_DOMAINS-1:0] cap_pulses;
-  wire [   NUM_DOMAINS-1:0] cap_ack;
-  wire [   NUM_DOMAINS-1:0] capture_clock;
-  wire [               6:0] otp_addr;
-  wire [               4:0] otp_bit;
-  wire                      otp_prog;
-  wire                      otp_sense;
-  wire [              31:0] otp_rdata;
+  wire [    NUM_NODES-1:0] core_shift;
+  wire [ 64*NUM_NODES-1:0] core_si;
+  wire [ 64*NUM_NODES-1:0] core_so;
+  wire [  NUM_DOMAINS-1:0] cap_req;
+  wire [2*NUM_DOMAINS-1:0] cap_pulses;
+  wire [  NUM_DOMAINS-1:0] cap_ack;
+  wire [  NUM_DOMAINS-1:0] capture_clock;
+  wire [              6:0] otp_addr;
+  wire [              4:0] otp_bit;
+  wire                     otp_prog;
+  wire                     otp_sense;
+  wire [             31:0] otp_rdata;
 
   // A zero MEM_LIST keeps fr_top's own default, which only an instance without the override does,
   // so the two instances share one block name.
@@ -94,7 +133,46 @@ module fr_tb #(
           .sts_scan_fail  (sts_scan_fail),
           .sts_cap_fault  (sts_cap_fault),
           .sts_lbist_busy (sts_lbist_busy),
-          .sts_lbist_fail (sts_lbist_fail)
+          .sts_lbist_fail (sts_lbist_fail),
+          .axi_rst_n      (axi_rst_n),
+          .axi_en         (axi_en),
+          .axi_awid       (axi_awid),
+          .axi_awaddr     (axi_awaddr),
+          .axi_awlen      (axi_awlen),
+          .axi_awsize     (axi_awsize),
+          .axi_awburst    (axi_awburst),
+          .axi_awlock     (axi_awlock),
+          .axi_awcache    (axi_awcache),
+          .axi_awprot     (axi_awprot),
+          .axi_awqos      (axi_awqos),
+          .axi_awvalid    (axi_awvalid),
+          .axi_awready    (axi_awready),
+          .axi_wdata      (axi_wdata),
+          .axi_wstrb      (axi_wstrb),
+          .axi_wlast      (axi_wlast),
+          .axi_wvalid     (axi_wvalid),
+          .axi_wready     (axi_wready),
+          .axi_bid        (axi_bid),
+          .axi_bresp      (axi_bresp),
+          .axi_bvalid     (axi_bvalid),
+          .axi_bready     (axi_bready),
+          .axi_arid       (axi_arid),
+          .axi_araddr     (axi_araddr),
+          .axi_arlen      (axi_arlen),
+          .axi_arsize     (axi_arsize),
+          .axi_arburst    (axi_arburst),
+          .axi_arlock     (axi_arlock),
+          .axi_arcache    (axi_arcache),
+          .axi_arprot     (axi_arprot),
+          .axi_arqos      (axi_arqos),
+          .axi_arvalid    (axi_arvalid),
+          .axi_arready    (axi_arready),
+          .axi_rid        (axi_rid),
+          .axi_rdata      (axi_rdata),
+          .axi_rresp      (axi_rresp),
+          .axi_rlast      (axi_rlast),
+          .axi_rvalid     (axi_rvalid),
+          .axi_rready     (axi_rready)
       );
     end else begin : g_top
       fr_top #(
@@ -139,7 +217,46 @@ module fr_tb #(
           .sts_scan_fail  (sts_scan_fail),
           .sts_cap_fault  (sts_cap_fault),
           .sts_lbist_busy (sts_lbist_busy),
-          .sts_lbist_fail (sts_lbist_fail)
+          .sts_lbist_fail (sts_lbist_fail),
+          .axi_rst_n      (axi_rst_n),
+          .axi_en         (axi_en),
+          .axi_awid       (axi_awid),
+          .axi_awaddr     (axi_awaddr),
+          .axi_awlen      (axi_awlen),
+          .axi_awsize     (axi_awsize),
+          .axi_awburst    (axi_awburst),
+          .axi_awlock     (axi_awlock),
+          .axi_awcache    (axi_awcache),
+          .axi_awprot     (axi_awprot),
+          .axi_awqos      (axi_awqos),
+          .axi_awvalid    (axi_awvalid),
+          .axi_awready    (axi_awready),
+          .axi_wdata      (axi_wdata),
+          .axi_wstrb      (axi_wstrb),
+          .axi_wlast      (axi_wlast),
+          .axi_wvalid     (axi_wvalid),
+          .axi_wready     (axi_wready),
+          .axi_bid        (axi_bid),
+          .axi_bresp      (axi_bresp),
+          .axi_bvalid     (axi_bvalid),
+          .axi_bready     (axi_bready),
+          .axi_arid       (axi_arid),
+          .axi_araddr     (axi_araddr),
+          .axi_arlen      (axi_arlen),
+          .axi_arsize     (axi_arsize),
+          .axi_arburst    (axi_arburst),
+          .axi_arlock     (axi_arlock),
+          .axi_arcache    (axi_arcache),
+          .axi_arprot     (axi_arprot),
+          .axi_arqos      (axi_arqos),
+          .axi_arvalid    (axi_arvalid),
+          .axi_arready    (axi_arready),
+          .axi_rid        (axi_rid),
+          .axi_rdata      (axi_rdata),
+          .axi_rresp      (axi_rresp),
+          .axi_rlast      (axi_rlast),
+          .axi_rvalid     (axi_rvalid),
+          .axi_rready     (axi_rready)
       );
     end
   endgenerate

@@ -21,7 +21,7 @@ localparam FR_NUM_SEGS = 7;
 localparam FR_SEG_TOP_W = 32;
 localparam FR_SEG_TOP_WR_W = 1;
 localparam FR_SEG_HOST_W = 64;
-localparam FR_SEG_HOST_WR_W = 2;
+localparam FR_SEG_HOST_WR_W = 4;
 localparam FR_SEG_CAP_W = 64;
 localparam FR_SEG_CAP_WR_W = 53;
 localparam FR_SEG_MBIST_W = 96;
@@ -59,12 +59,21 @@ localparam FR_TOP_LBIST_FAIL = 24;
 // host
 localparam FR_HOST_CLEAR_COUNTERS = 0;
 localparam FR_HOST_FORCE_UNCONFIGURED = 1;
+localparam FR_HOST_SOURCE = 2;
+localparam FR_HOST_KEEP = 3;
 localparam FR_HOST_DROP_LSB = 8;
 localparam FR_HOST_DROP_W = 8;
 localparam FR_HOST_PENDING = 56;
 localparam FR_HOST_UNCONFIGURED = 57;
 localparam FR_HOST_RESYNC = 58;
 localparam FR_HOST_HOLD = 59;
+localparam FR_HOST_SOURCE_ACTIVE = 60;
+localparam FR_HOST_KEEP_ACTIVE = 61;
+localparam FR_HOST_CREDIT_WAIT = 62;
+
+// host SOURCE values
+localparam FR_HOST_SOURCE_PADS = 0;
+localparam FR_HOST_SOURCE_AXI = 1;
 
 // capture sequencer
 localparam FR_CAP_SETTLE_LSB = 0;

@@ -39,13 +39,53 @@ module fr_top (
     sts_scan_fail,
     sts_cap_fault,
     sts_lbist_busy,
-    sts_lbist_fail
+    sts_lbist_fail,
+    axi_rst_n,
+    axi_en,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awqos,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arlock,
+    axi_arcache,
+    axi_arprot,
+    axi_arqos,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready
 );
 
-`include "fr_pkt.vh"
-`include "fr_mem.vh"
-`include "fr_seg.vh"
-`include "fr_build.vh"
+  `include "fr_pkt.vh"
+  `include "fr_mem.vh"
+  `include "fr_seg.vh"
+  `include "fr_build.vh"
+  `include "fr_axi.vh"
 
   parameter NUM_NODES = 16;
   parameter NUM_DOMAINS = 4;
@@ -67,11 +107,13 @@ module fr_top (
     32'h0290_2080,  // 3: 512 x 144, 128 rows x 4, latency 1, group 1
     32'h0320_3400,  // 2: 8,192 x 32, 1,024 rows x 8, latency 2, group 1
     32'h0120_2010,  // 1: 64 x 32, 16 rows x 4, latency 2, group 0
-    32'h0040_2100   // 0: 1,024 x 64, 256 rows x 4, latency 1, group 0
+    32'h0040_2100  // 0: 1,024 x 64, 256 rows x 4, latency 1, group 0
   };
   parameter [31:0] IDCODE = 32'h1F0D_F001;
+  parameter AXI_ID_W = 4;
+  parameter RET_DEPTH = FR_AXI_RET_DEPTH;
 
-`include "fr_mem_fn.vh"
+  `include "fr_mem_fn.vh"
 
   localparam NUM_STEPS = fr_ml_num_steps(0);
 
@@ -131,6 +173,47 @@ module fr_top (
   output wire sts_lbist_busy;
   output wire sts_lbist_fail;
 
+  // AXI4 subordinate for in-field access
+  input wire axi_rst_n;
+  input wire axi_en;
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [FR_AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [7:0] axi_awlen;
+  input wire [2:0] axi_awsize;
+  input wire [1:0] axi_awburst;
+  input wire axi_awlock;
+  input wire [3:0] axi_awcache;
+  input wire [2:0] axi_awprot;
+  input wire [3:0] axi_awqos;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [FR_WORD_W-1:0] axi_wdata;
+  input wire [3:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [FR_AXI_ADDR_W-1:0] axi_araddr;
+  input wire [7:0] axi_arlen;
+  input wire [2:0] axi_arsize;
+  input wire [1:0] axi_arburst;
+  input wire axi_arlock;
+  input wire [3:0] axi_arcache;
+  input wire [2:0] axi_arprot;
+  input wire [3:0] axi_arqos;
+  input wire axi_arvalid;
+  output wire axi_arready;
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [FR_WORD_W-1:0] axi_rdata;
+  output wire [1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
   // ring
   wire [NUM_NODES:0] ring_valid;
   wire [NUM_NODES:0] ring_sop;
@@ -166,9 +249,19 @@ module fr_top (
   wire lbist_busy;
   wire lbist_fail;
 
-  // segment network
+  // packet path to and from the AXI queues
+  wire pk_in_valid;
+  wire pk_in_ready;
+  wire [FR_WORD_W-1:0] pk_in_data;
+  wire pk_cut;
+  wire pk_keep;
+  wire [FR_AXI_RET_W-1:0] pk_out_free;
+
+  // segment network: TAP updates, and the merged update bus that every unit decodes
   wire [FR_NUM_SEGS-1:0] tap_wr_valid;
   wire [FR_SEG_WR_MAX-1:0] tap_wr_data;
+  wire [FR_NUM_SEGS-1:0] upd_valid;
+  wire [FR_SEG_WR_MAX-1:0] upd_data;
   wire [FR_TOP_UPD_COUNT_W-1:0] tap_upd_count;
   wire [FR_SEG_TOP_W-1:0] seg_top_rd;
   wire [FR_SEG_HOST_W-1:0] seg_host_rd;
@@ -282,8 +375,14 @@ module fr_top (
       .lb_valid         (lb_valid),
       .lb_data          (lb_data),
       .lb_pop           (lb_pop),
-      .tap_wr_host      (tap_wr_valid[FR_SEG_HOST]),
-      .tap_wr_host_data (tap_wr_data[FR_SEG_HOST_WR_W-1:0]),
+      .pk_in_valid      (pk_in_valid),
+      .pk_in_ready      (pk_in_ready),
+      .pk_in_data       (pk_in_data),
+      .pk_cut           (pk_cut),
+      .pk_keep          (pk_keep),
+      .pk_out_free      (pk_out_free),
+      .tap_wr_host      (upd_valid[FR_SEG_HOST]),
+      .tap_wr_host_data (upd_data[FR_SEG_HOST_WR_W-1:0]),
       .seg_host_rd      (seg_host_rd),
       .host_unconfigured(host_unconfigured),
       .host_resync      (host_resync)
@@ -329,8 +428,8 @@ module fr_top (
       .cap_req        (cap_req),
       .cap_pulses     (cap_pulses),
       .cap_ack        (cap_ack),
-      .tap_wr_cap     (tap_wr_valid[FR_SEG_CAP]),
-      .tap_wr_cap_data(tap_wr_data[FR_SEG_CAP_WR_W-1:0]),
+      .tap_wr_cap     (upd_valid[FR_SEG_CAP]),
+      .tap_wr_cap_data(upd_data[FR_SEG_CAP_WR_W-1:0]),
       .seg_cap_rd     (seg_cap_rd),
       .cap_upd_pending(cap_upd_pending),
       .host_quiet     (host_quiet),
@@ -341,8 +440,8 @@ module fr_top (
   fr_lbist u_lbist (
       .clk              (clk),
       .rst_n            (clk_rst_n),
-      .tap_wr_lbist     (tap_wr_valid[FR_SEG_LBIST]),
-      .tap_wr_lbist_data(tap_wr_data[FR_SEG_LBIST_WR_W-1:0]),
+      .tap_wr_lbist     (upd_valid[FR_SEG_LBIST]),
+      .tap_wr_lbist_data(upd_data[FR_SEG_LBIST_WR_W-1:0]),
       .seg_lbist_rd     (seg_lbist_rd),
       .lb_pending       (lb_pending),
       .lb_quiet         (lb_quiet),
@@ -370,8 +469,8 @@ module fr_top (
       .clk              (clk),
       .rst_n            (clk_rst_n),
       .repair_done      (repair_done),
-      .tap_wr_mbist     (tap_wr_valid[FR_SEG_MBIST]),
-      .tap_wr_mbist_data(tap_wr_data[FR_SEG_MBIST_WR_W-1:0]),
+      .tap_wr_mbist     (upd_valid[FR_SEG_MBIST]),
+      .tap_wr_mbist_data(upd_data[FR_SEG_MBIST_WR_W-1:0]),
       .seg_mbist_rd     (seg_mbist_rd),
       .mem_fail         (mem_fail),
       .mb_test          (mb_test),
@@ -401,14 +500,14 @@ module fr_top (
   generate
     for (m = 0; m < NUM_MEMS; m = m + 1) begin : g_mem
       fr_coll #(
-          .ROWS      (fr_ml_rows(m)),
-          .ROW_BITS  (fr_rep_row_w(m)),
-          .COL_BITS  (fr_ml_colb(m)),
-          .WIDTH     (fr_ml_width(m)),
-          .PCOL_BITS (fr_rep_col_w(m)),
-          .LATENCY   (fr_ml_lat2(m) + 1),
-          .GROUP     (fr_ml_group(m)),
-          .STEP      (fr_ml_step(m))
+          .ROWS     (fr_ml_rows(m)),
+          .ROW_BITS (fr_rep_row_w(m)),
+          .COL_BITS (fr_ml_colb(m)),
+          .WIDTH    (fr_ml_width(m)),
+          .PCOL_BITS(fr_rep_col_w(m)),
+          .LATENCY  (fr_ml_lat2(m) + 1),
+          .GROUP    (fr_ml_group(m)),
+          .STEP     (fr_ml_step(m))
       ) u_coll (
           .clk        (clk),
           .rst_n      (clk_rst_n),
@@ -441,8 +540,20 @@ module fr_top (
       );
 
       if (fr_ml_width(m) < FR_DATA_MAX) begin : g_pad
-        assign mem_rdata[FR_DATA_MAX*m+fr_ml_width(m)+:FR_DATA_MAX-fr_ml_width(m)] = {(FR_DATA_MAX - fr_ml_width(m)) {1'b0}};
-        assign cf_bits[FR_DATA_MAX*m+fr_ml_width(m)+:FR_DATA_MAX-fr_ml_width(m)] = {(FR_DATA_MAX - fr_ml_width(m)) {1'b0}};
+        assign mem_rdata[FR_DATA_MAX*m+fr_ml_width(
+            m
+        )+:FR_DATA_MAX-fr_ml_width(
+            m
+        )] = {(FR_DATA_MAX - fr_ml_width(
+            m
+        )) {1'b0}};
+        assign cf_bits[FR_DATA_MAX*m+fr_ml_width(
+            m
+        )+:FR_DATA_MAX-fr_ml_width(
+            m
+        )] = {(FR_DATA_MAX - fr_ml_width(
+            m
+        )) {1'b0}};
       end
     end
   endgenerate
@@ -498,7 +609,7 @@ module fr_top (
   always @(*) begin
     mem_fail = {FR_MAX_MEMS{1'b0}};
     for (group_index = 0; group_index < FR_NUM_GROUPS; group_index = group_index + 1)
-      mem_fail = mem_fail | grp_mem_fail[FR_MAX_MEMS*group_index+:FR_MAX_MEMS];
+    mem_fail = mem_fail | grp_mem_fail[FR_MAX_MEMS*group_index+:FR_MAX_MEMS];
   end
 
   fr_fuse #(
@@ -524,11 +635,11 @@ module fr_top (
       .cur_repair      (cur_repair),
       .fu_step_done    (fu_step_done),
       .repair_done     (repair_done),
-      .tap_wr_fuse     (tap_wr_valid[FR_SEG_FUSE]),
-      .tap_wr_fuse_data(tap_wr_data[FR_SEG_FUSE_WR_W-1:0]),
+      .tap_wr_fuse     (upd_valid[FR_SEG_FUSE]),
+      .tap_wr_fuse_data(upd_data[FR_SEG_FUSE_WR_W-1:0]),
       .seg_fuse_rd     (seg_fuse_rd),
-      .tap_wr_bira     (tap_wr_valid[FR_SEG_BIRA]),
-      .tap_wr_bira_data(tap_wr_data[FR_SEG_BIRA_WR_W-1:0]),
+      .tap_wr_bira     (upd_valid[FR_SEG_BIRA]),
+      .tap_wr_bira_data(upd_data[FR_SEG_BIRA_WR_W-1:0]),
       .seg_bira_rd     (seg_bira_rd),
       .fuse_full       (fuse_full),
       .fuse_prog_err   (fuse_prog_err),
@@ -560,10 +671,70 @@ module fr_top (
       .seg_lbist_rd (seg_lbist_rd)
   );
 
+  // AXI access: register map, packet queues and the update bus
+  fr_axi #(
+      .AXI_ID_W (AXI_ID_W),
+      .RET_DEPTH(RET_DEPTH),
+      .IDCODE   (IDCODE)
+  ) u_axi (
+      .clk         (clk),
+      .rst_n       (clk_rst_n),
+      .axi_rst_n   (axi_rst_n),
+      .axi_en      (axi_en),
+      .axi_awid    (axi_awid),
+      .axi_awaddr  (axi_awaddr),
+      .axi_awlen   (axi_awlen),
+      .axi_awsize  (axi_awsize),
+      .axi_awburst (axi_awburst),
+      .axi_awvalid (axi_awvalid),
+      .axi_awready (axi_awready),
+      .axi_wdata   (axi_wdata),
+      .axi_wstrb   (axi_wstrb),
+      .axi_wlast   (axi_wlast),
+      .axi_wvalid  (axi_wvalid),
+      .axi_wready  (axi_wready),
+      .axi_bid     (axi_bid),
+      .axi_bresp   (axi_bresp),
+      .axi_bvalid  (axi_bvalid),
+      .axi_bready  (axi_bready),
+      .axi_arid    (axi_arid),
+      .axi_araddr  (axi_araddr),
+      .axi_arlen   (axi_arlen),
+      .axi_arsize  (axi_arsize),
+      .axi_arburst (axi_arburst),
+      .axi_arvalid (axi_arvalid),
+      .axi_arready (axi_arready),
+      .axi_rid     (axi_rid),
+      .axi_rdata   (axi_rdata),
+      .axi_rresp   (axi_rresp),
+      .axi_rlast   (axi_rlast),
+      .axi_rvalid  (axi_rvalid),
+      .axi_rready  (axi_rready),
+      .tap_wr_valid(tap_wr_valid),
+      .tap_wr_data (tap_wr_data),
+      .upd_valid   (upd_valid),
+      .upd_data    (upd_data),
+      .seg_top_rd  (seg_top_rd),
+      .seg_host_rd (seg_host_rd),
+      .seg_cap_rd  (seg_cap_rd),
+      .seg_mbist_rd(seg_mbist_rd),
+      .seg_bira_rd (seg_bira_rd),
+      .seg_fuse_rd (seg_fuse_rd),
+      .seg_lbist_rd(seg_lbist_rd),
+      .pk_in_valid (pk_in_valid),
+      .pk_in_ready (pk_in_ready),
+      .pk_in_data  (pk_in_data),
+      .pk_cut      (pk_cut),
+      .pk_keep     (pk_keep),
+      .pk_ret_valid(out_valid),
+      .pk_ret_data (out_data),
+      .pk_out_free (pk_out_free)
+  );
+
   // status aggregation
   always @(posedge clk or negedge clk_rst_n) begin
     if (!clk_rst_n) clk_reset_seen_q <= 1'b1;
-    else if (tap_wr_valid[FR_SEG_TOP] && tap_wr_data[FR_TOP_CLEAR]) clk_reset_seen_q <= 1'b0;
+    else if (upd_valid[FR_SEG_TOP] && upd_data[FR_TOP_CLEAR]) clk_reset_seen_q <= 1'b0;
   end
 
   wire scan_fail_any = |node_fail;
