@@ -1079,23 +1079,29 @@ which is read only after an update has loaded it) is proved equivalent to
 and the same setup reports a difference for the reset value of the refused
 flag and for M26 with an update taken in the first cycle after reset.
 
-M17, M19 (reset values of the head's geometry registers) and M31 (the reset
-value of the node's packet-type flag) are proved by k-induction on miters of
-two copies written by hand (``fr_host_miter.sv``, ``fr_node_miter.sv``), with
+M17, M19 (reset values of the head's geometry registers), M05 (the reset
+value of the head's CONFIG done flag) and M31 (the reset value of the node's
+packet-type flag) are proved by k-induction on miters of two copies written by
+hand (``fr_host_miter.sv``, ``fr_node_miter.sv``), with
 every register asserted equal in both copies except those the mutant may
 leave apart, each of which is tied to the state in which it is not read. The
 node's clock-gate wrapper is turned into an enable on ``clk`` for these runs
 only. M17 holds only with the ring modeled as returning what the head sent,
 two cycles later, because ``fr_host`` alone does differ at its ports. For
 each miter an unchanged copy passes and a fault on a nearby line is reported
-different. M36 (the OTP bit index's reset value) is killed by the OTP model's
-check of the idle address and bit. M11 and M23 are waived: they differ at
-``fr_mbist``'s ports only in reset and the cycle after it. M05 (the reset
-value of the CONFIG checker's done flag) survives since the head gained its
-logic BIST source and is listed as a known survivor: the flag is read only in
-the CONFIG check state, which every CONFIG header enters through a start that
-clears it, so it looks equivalent by reading, but no proof has been run. Rows whose line has
-gone from the RTL leave the table, and later draws add rows to keep 30.
+different. M05 is proved on the head miter with the mutated ``fr_host_cfg``
+in the second copy. The
+flag is read only in the CONFIG check state, and the head enters that state
+only through an accepted CONFIG header, whose start clears the flag in both
+copies. The proof keeps the flag apart only while the head is outside the
+CONFIG store, trailer and check states, and it runs with the logic BIST
+inputs free, so generated words are covered as well as pad words. Its control
+also sets the flag at a CONFIG start, so the check decides before the multiply
+ends, and the same setup reports a difference at the ports. M36 (the OTP bit
+index's reset value) is killed by the OTP model's check of the idle address
+and bit. M11 and M23 are waived: they differ at ``fr_mbist``'s ports only in
+reset and the cycle after it. Rows whose line has gone from the RTL leave the
+table, and later draws add rows to keep 30.
 
 What was run
 ------------

@@ -20,15 +20,15 @@ export TMPDIR := /tmp
 # The values are not used outside the unit, because the compare in fr_coll
 # is also qualified by mb_test, which stays low until the first START. Showing
 # that needs fr_coll and fr_grp inside the miter.
-# M17, M19 and M31 are proved by k-induction on hand-written miters of two
+# M17, M19, M31 and M05 are proved by k-induction on hand-written miters of two
 # copies, with every register of the two copies asserted equal except the
 # few that the mutant may leave apart, and each of those tied to the state in
 # which it is not read. Both copies start in reset, with the registers that
 # have no reset starting at any value that is the same in both.
-PROVED := M26 M17 M19 M31
+PROVED := M26 M17 M19 M31 M05
 DIFFERENT := M11 M23 M36
 CONTROLS := M26-control M26-gating M36-control M36-identity M11-identity \
-  M17-control M17-free M19-control host-identity M31-control M31-identity
+  M17-control M17-free M19-control host-identity M31-control M31-identity M05-control
 
 .PHONY: all controls clean $(PROVED) $(DIFFERENT) $(CONTROLS)
 
@@ -150,6 +150,28 @@ M17 M19 host-identity M17-free M17-control M19-control:
 	cp fr_host_miter.sby $(BUILD)/$@/run.sby
 	cd $(BUILD)/$@ && $(SBY) -f run.sby $(HOST_TASK) > sby.log 2>&1; \
 	  grep -q "^$(HOST_EXPECT)" $(BUILD)/$@/run_$(HOST_TASK)/status || { tail -20 $(BUILD)/$@/sby.log; exit 1; }
+
+# M05 is in fr_host_cfg, so the mutated copy is renamed and the second copy
+# of fr_host instantiates it, in the same host miter. Its proof keeps the
+# CONFIG checker's done flag apart, and it runs with the logic BIST inputs
+# free (LB_FREE), so generated words are covered as well as pad words. The
+# control also sets the flag at a CONFIG start, on top of the mutant, so the
+# check decides before the multiply ends, which must show at the ports.
+M05: CFG_TASK := prove_done
+M05: CFG_ARGS := --id M05
+M05: CFG_EXPECT := PASS
+M05-control: CFG_TASK := lb_bmc
+M05-control: CFG_ARGS := --id M05 --edit "geo_done_q <= 1'b0;" "geo_done_q <= 1'b1;"
+M05-control: CFG_EXPECT := FAIL
+
+M05 M05-control:
+	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
+	$(PYTHON) mutate.py $(CFG_ARGS) --rename fr_host_cfg fr_host_cfg_mutant --out $(BUILD)/$@/mutant/fr_host_cfg_mutant.v
+	$(PYTHON) mutate.py --file rtl/scan/fr_host.v --edit "fr_host_cfg u_cfg (" "fr_host_cfg_mutant u_cfg (" \
+	  --rename fr_host fr_host_mutant --out $(BUILD)/$@/mutant/fr_host_mutant.v
+	cp fr_host_miter.sby $(BUILD)/$@/run.sby
+	cd $(BUILD)/$@ && $(SBY) -f run.sby $(CFG_TASK) > sby.log 2>&1; \
+	  grep -q "^$(CFG_EXPECT)" $(BUILD)/$@/run_$(CFG_TASK)/status || { tail -20 $(BUILD)/$@/sby.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -15,7 +15,12 @@ module fr_host_miter #(
     input wire        cap_fault,
     input wire        cap_upd_pending,
     input wire        tap_wr_host,
-    input wire [ 1:0] tap_wr_host_data
+    input wire [ 1:0] tap_wr_host_data,
+    input wire        lb_pending_in,
+    input wire        lb_active_in,
+    input wire        lb_valid_in,
+    input wire [31:0] lb_data_in,
+    input wire        cap_hs_idle_in
 );
 
   // Both copies start in reset, and later resets come from the free input.
@@ -118,8 +123,24 @@ module fr_host_miter #(
   assign rt_data   = tail_data;
 `endif
 
-  // No logic BIST generator: its inputs are tied low in both copies, so the
-  // heads take pad words only.
+  // Logic BIST generator inputs, tied low so that the heads take pad words
+  // only. With LB_FREE both copies share free generator and capture-idle
+  // inputs instead, which allows any generated word, a CONFIG included.
+`ifdef LB_FREE
+  wire        lb_pending = lb_pending_in;
+  wire        lb_active = lb_active_in;
+  wire        lb_valid = lb_valid_in;
+  wire [31:0] lb_data = lb_data_in;
+  wire        cap_hs_idle = cap_hs_idle_in;
+`else
+  wire        lb_pending = 1'b0;
+  wire        lb_active = 1'b0;
+  wire        lb_valid = 1'b0;
+  wire [31:0] lb_data = 32'd0;
+  wire        cap_hs_idle = 1'b0;
+  wire        unused_lb = ^{lb_pending_in, lb_active_in, lb_valid_in, lb_data_in, cap_hs_idle_in};
+`endif
+
   fr_host #(
       .NUM_NODES(NUM_NODES)
   ) u_gold (
@@ -146,16 +167,16 @@ module fr_host_miter #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
-      .cap_hs_idle      (1'b0),
+      .cap_hs_idle      (cap_hs_idle),
       .host_quiet       (gold_host_quiet),
-      .lb_pending       (1'b0),
+      .lb_pending       (lb_pending),
       .lb_quiet         (gold_lb_quiet),
       .lb_geo_ok        (gold_lb_geo_ok),
       .lb_pattern_len   (gold_lb_pattern_len),
       .lb_flush_len     (gold_lb_flush_len),
-      .lb_active        (1'b0),
-      .lb_valid         (1'b0),
-      .lb_data          (32'd0),
+      .lb_active        (lb_active),
+      .lb_valid         (lb_valid),
+      .lb_data          (lb_data),
       .lb_pop           (gold_lb_pop),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
@@ -190,16 +211,16 @@ module fr_host_miter #(
       .cap_done         (cap_done),
       .cap_fault        (cap_fault),
       .cap_upd_pending  (cap_upd_pending),
-      .cap_hs_idle      (1'b0),
+      .cap_hs_idle      (cap_hs_idle),
       .host_quiet       (gate_host_quiet),
-      .lb_pending       (1'b0),
+      .lb_pending       (lb_pending),
       .lb_quiet         (gate_lb_quiet),
       .lb_geo_ok        (gate_lb_geo_ok),
       .lb_pattern_len   (gate_lb_pattern_len),
       .lb_flush_len     (gate_lb_flush_len),
-      .lb_active        (1'b0),
-      .lb_valid         (1'b0),
-      .lb_data          (32'd0),
+      .lb_active        (lb_active),
+      .lb_valid         (lb_valid),
+      .lb_data          (lb_data),
       .lb_pop           (gate_lb_pop),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
@@ -288,7 +309,6 @@ module fr_host_miter #(
       (u_gold.u_cfg.acc_enabled_q == u_gate.u_cfg.acc_enabled_q) &&
       (u_gold.u_cfg.acc_frames_q == u_gate.u_cfg.acc_frames_q) &&
       (u_gold.u_cfg.acc_min_warmup_q == u_gate.u_cfg.acc_min_warmup_q) &&
-      (u_gold.u_cfg.geo_done_q == u_gate.u_cfg.geo_done_q) &&
       (u_gold.u_cfg.last_s1 == u_gate.u_cfg.last_s1) &&
       (u_gold.u_cfg.last_s2 == u_gate.u_cfg.last_s2) &&
       (u_gold.u_cfg.mul_busy_q == u_gate.u_cfg.mul_busy_q) &&
@@ -344,6 +364,7 @@ module fr_host_miter #(
   wire same_length_ok = (u_gold.word_length_ok_q == u_gate.word_length_ok_q);
   wire same_tail = (u_gold.packet_tail_q == u_gate.packet_tail_q);
   wire same_frame_left = (u_gold.u_pack.frame_left_q == u_gate.u_pack.frame_left_q);
+  wire same_done = (u_gold.u_cfg.geo_done_q == u_gate.u_cfg.geo_done_q);
 
   always @* begin
     assert (same_unreset);
@@ -366,7 +387,7 @@ module fr_host_miter #(
   end
 
   always @* begin
-    assert (same_pattern_len && same_length_ok);
+    assert (same_pattern_len && same_length_ok && same_done);
     if (!same_bits) assert (unconfigured && (state != ST_PACK) && (state != ST_CFG_FWD));
     if (!same_bits) assert (!head_config && !ring_config);
     if (!same_tail) assert (state != ST_PAYLOAD);
@@ -380,13 +401,27 @@ module fr_host_miter #(
   wire word_pattern = (u_gold.word_data_q[31:28] == OP_PATTERN);
 
   always @* begin
-    assert (same_bits && same_tail && same_frame_left);
+    assert (same_bits && same_tail && same_frame_left && same_done);
     if (!same_pattern_len) assert (unconfigured);
     if (!same_length_ok) assert (word_pattern && (unconfigured || (state == ST_CFG_FWD) || !u_gold.word_valid_q));
   end
-`else
+`elsif GEO_DONE
+  // The CONFIG checker's done flag is read only in the check state. The head
+  // reaches that state only through an accepted CONFIG header, whose start
+  // clears the flag in both copies, and until then the mutant holds 1 where
+  // the original holds 0.
+  localparam [3:0] ST_CFG_STORE = 4'd6;
+  localparam [3:0] ST_CFG_TRAILER = 4'd7;
+  localparam [3:0] ST_CFG_CHECK = 4'd8;
+
   always @* begin
     assert (same_bits && same_pattern_len && same_length_ok && same_tail && same_frame_left);
+    if (!same_done) assert (!u_gold.u_cfg.geo_done_q && u_gate.u_cfg.geo_done_q);
+    if (!same_done) assert ((state != ST_CFG_STORE) && (state != ST_CFG_TRAILER) && (state != ST_CFG_CHECK));
+  end
+`else
+  always @* begin
+    assert (same_bits && same_pattern_len && same_length_ok && same_tail && same_frame_left && same_done);
   end
 `endif
 `endif

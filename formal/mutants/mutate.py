@@ -25,6 +25,18 @@ def replace_once(text, old, new, where):
     return text.replace(old, new)
 
 
+def replace_row(text, row):
+    """The row's edit on the line that holds its old text, the one nearest its line number as the
+    mutant runner picks it, because a reset value can also appear as a later clear."""
+    lines = text.splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.split("//")[0].strip() == row["old"]]
+    if not hits:
+        sys.exit(f"mutate: no line of {row['file']} reads '{row['old']}'")
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    return "".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--id", help="mutant id in the table")
@@ -35,17 +47,15 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    edits = []
-    path = args.file
-    if args.id:
-        row = table_row(args.id)
-        path = row["file"]
-        edits.append((row["old"], row["new"]))
-    edits += [tuple(edit) for edit in args.edit]
-    if not path or not edits:
+    row = table_row(args.id) if args.id else None
+    path = row["file"] if row else args.file
+    edits = [tuple(edit) for edit in args.edit]
+    if not path or not (row or edits):
         sys.exit("mutate: give --id, or --file with at least one --edit")
 
     text = (ROOT / path).read_text()
+    if row:
+        text = replace_row(text, row)
     for old, new in edits:
         text = replace_once(text, old, new, path)
     if args.rename:

@@ -146,7 +146,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 94.04 percent of lines and 95.61 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (the six of `fr_lbist` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 40 in the table (20 control, 20 data path), as run by CI on this revision: 33 killed, 4 proved equivalent (M26 by eqy; M17, M19 and M31 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it), 1 survives as a listed known issue (M05, see below). M41 to M46 were drawn over `fr_lbist` and the lines changed since the core wrapper, and all six are killed (`dv/mutants.tsv`) | `make mutants` |
+| Mutants | every one killed, at most two waived | 40 in the table (20 control, 20 data path): 33 killed, 5 proved equivalent (M26 by eqy; M17, M19, M31 and M05 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). CI ran every row on the revision before the M05 proof, when M05 survived; the M05 row was then run alone (`tools/mutants.py run --only M05`, proved in 5 s) and its control is reported different. M41 to M46 were drawn over `fr_lbist` and the lines changed since the core wrapper, and all six are killed (`dv/mutants.tsv`) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
@@ -317,17 +317,13 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
-- Mutant M05 (the reset value of `geo_done_q` in `fr_host_cfg` set to 1) survives on this revision,
-  where `test_scan_errors` killed it before. `geo_done` is read only in the CONFIG check state, and
-  every CONFIG header clears it on the way there, so the mutant looks equivalent by reading; no
-  equivalence proof was run. It is marked as a known survivor in `dv/mutants.tsv`.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
 - CI with 2 jobs was timed on the revision before the head miter's last register was added, not on
   the final code, while the 8-job run used the machine as well. Its one failed step was the mutant
-  stage, on the M17 and M19 proofs that the added register settles and on M05, which the final table
-  lists as a known survivor. Both runs shared the machine, so neither time is of an idle one.
+  stage, on the M17 and M19 proofs that the added register settles and on M05, which a later proof
+  settles. Both runs shared the machine, so neither time is of an idle one.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
