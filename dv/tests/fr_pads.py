@@ -243,10 +243,25 @@ class ScanBench:
             raise AssertionError(f"pads still hold {len(self.queue)} words after {timeout} cycles")
 
     async def wait_returned(self, timeout=4000):
+        """Wait until every expected word has returned, at most timeout cycles, then compare the stream.
+
+        The returned word count is read itself, because the pad model's rx_reached keeps its old value
+        after a new target is written until the next word returns.
+        """
         total = sum(len(p.words) for p in self.expected)
-        self.pads.rx_target.value = self._rx_base + total
+        target = self._rx_base + total
         await RisingEdge(self.dut.clk)
-        await self._until(self.pads.rx_reached, timeout)
+        end = self.cycle + timeout
+        while int(self.pads.rx_count.value) < target and self.cycle < end:
+            await First(self.pads.rx_count.value_change, Timer((end - self.cycle) * CLK_PS, unit="ps"))
+        returned = int(self.pads.rx_count.value) - self._rx_base
+        if returned < total:
+            problem = f"the tail returned {returned} of {total} words in {timeout} cycles"
+            try:
+                self.check_returned()
+            except AssertionError as error:
+                problem += f"; {error}"
+            raise AssertionError(problem)
         self.check_returned()
 
     async def exchange(self, words, timeout=4000):

@@ -302,10 +302,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - LBIST stuck-at coverage of the sample core after 4,096 patterns is 95.68 percent, slightly below
   the 95.85 percent of purely random chain loads behind the same mask (`make test`,
   `test_lbist_coverage`); the figure is information and has no target.
-- `ScanBench.wait_returned` in the testbench reads the pad model's `rx_reached`, which can stay at
-  its old value until the next word returns after its target is set, so it can return early; the
-  comparison after it then fails on the short stream, so this can cause a false failure and never a
-  false pass.
 - The tail does not mask bits outside the frames of a returned packet; it relies on the head
   zeroing them and on every node writing only its own slots, which `fr_host_chk`
   (`a_tail_outside_frame_zero`) asserts in every test. Masking at the tail measured 74 more cells.
