@@ -802,9 +802,12 @@ depend on earlier chain contents or pending responses when C covers the
 chains, and does depend on them when it does not.
 
 ``test_lbist_run.py`` uses the 16-node ``fr_tb`` build of the scan tests and
-the 4-node ``fr_wrap_tb`` build of the wrapper tests, so it adds no simulator
-build. A test sends CONFIG and MASK on the pads and writes START, PATTERNS,
-SEED and EXPECTED through the TAP. Every returned word is compared with the
+the 4-node ``fr_wrap_tb`` build of the wrapper tests. ``test_lbist_history``
+also runs on the 16-node no-compare build of the efficiency seeds, and
+``test_lbist_reduced`` runs on 2-node ``fr_tb`` builds of the reload-only and
+no-row options, the two simulator builds that the LBIST tests add. A test
+sends CONFIG and MASK on the pads and writes START, PATTERNS, SEED and
+EXPECTED through the TAP. Every returned word is compared with the
 model, and then the LBIST segment must read DONE, PASS or FAIL as EXPECTED
 says, COMPLETED of K, the model's SIGNATURE, the write fields as written and
 no other status bit, with ``sts_lbist_busy`` low and ``sts_lbist_fail`` equal
@@ -839,6 +842,12 @@ the AND term of cell ``stuck_position`` of chain ``stuck_chain`` at
        the second after another geometry, its patterns, the first CONFIG and
        MASK again and a PATTERN that leaves pending responses. Both give the
        same signature (design review L3)
+   * - ``test_lbist_reduced``
+     - two nodes of random width with C of 16 to 18, in the reload-only and
+       the no-row build. A run of 4 patterns with the model's signature as
+       EXPECTED must pass. After a capture PATTERN and a PATTERN that leaves
+       pending responses, the same run with one EXPECTED bit flipped must
+       fail with the model's signature
    * - ``test_lbist_span``
      - a run and the same packets with good CRCs from pads that never gap
        take the same number of cycles on ``out_data``, from the first

@@ -31,6 +31,9 @@ GROUP_SECONDS = {
     "tb_n2_lbist": 60,
     "tb_n16_lbist": 60,
     "tb_wrap_lbist": 30,
+    # the two reduced-build LBIST groups were timed side by side outside CI, with their builds
+    "tb_reload_n2": 45,
+    "tb_norow_n2": 45,
     "test_lbist_coverage": 90,
     "test_tap_stress": 380,
     "test_tap_stress_test_tap_stress_seed[s1]": 120,
@@ -95,6 +98,8 @@ def _build_group(item):
             return "tb_n16_lbist" if split else "tb_n16"
         if item.originalname == "test_lbist_run_nocmp":
             return "tb_nocmp_n16"
+        if item.originalname == "test_lbist_run_reduced":
+            return f"tb_{item.callspec.params['build']}_n2"
         if item.originalname == "test_lbist_run_wrapped":
             return "tb_wrap_lbist" if split else "test_wrap_top"
     if name == "test_scan_nocmp":

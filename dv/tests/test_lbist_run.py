@@ -565,21 +565,56 @@ async def test_lbist_inward(dut):
     dut._log.info(f"monitored cycles: {seen}")
 
 
+@cocotb.test()
+async def test_lbist_reduced(dut):
+    """A short run pair on a small ring for the reduced builds: a run with the model's signature as EXPECTED,
+    tester traffic, then the same seed with one EXPECTED bit flipped. Both signatures equal the model's, the
+    first run passes and the second fails."""
+    bench = LbistBench(dut, seed=16)
+    await bench.start()
+    rng = random.Random(16)
+    model = bench.model
+    enabled = list(range(bench.num_nodes))
+    configs = lbist_configs(rng, bench.num_nodes, [rng.randint(1, 16) for _ in enabled], enabled)
+    await bench.configure(configs, rng)
+    seed = rng.getrandbits(64)
+    patterns = 4
+    first, _ = await bench.lbist(seed, patterns)
+    bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
+    bench.submit(model.random_pattern(rng, 0))
+    await bench.quiet()
+    bench.check_cores()
+    wrong = first.signature ^ 1 << rng.randrange(32)
+    second, _ = await bench.lbist(seed, patterns, expected=wrong)
+    dut._log.info(f"F {model.geometry.frame}, K {patterns}, seed {seed:016x}: signatures {first.signature:08x} "
+                  f"and {second.signature:08x}")
+    bench.check_cores()
+    bench.check_timing()
+
+
 # cocotb tests that fail on the current design, with the reason
 KNOWN_FAILURES = {}
 WRAP_TESTS = ("test_lbist_inward",)
+# the run pair of the reduced builds, left out of the 16-node run
+REDUCED_TESTS = ("test_lbist_reduced",)
 # the build of the wrapper top tests
 WRAP_SOURCES = ("dv/models/fr_wcore_model.sv", "dv/models/fr_wrap_monitor.sv", "dv/tb/fr_wrap_tb.sv")
 
 
 def test_lbist_run_top():
     run_cocotb("test_lbist_run", "tb_n16", num_nodes=16,
-               testcase=cocotb_tests(globals(), leave_out=tuple(KNOWN_FAILURES) + WRAP_TESTS))
+               testcase=cocotb_tests(globals(), leave_out=tuple(KNOWN_FAILURES) + WRAP_TESTS + REDUCED_TESTS))
 
 
 # one history pair in the build without on-chip compare, on the build of its efficiency seeds
 def test_lbist_run_nocmp():
     run_cocotb("test_lbist_run", "tb_nocmp_n16", num_nodes=16, build="nocmp", testcase="test_lbist_history")
+
+
+# one short run pair on 2 nodes in each of the reload-only and no-row builds
+@pytest.mark.parametrize("build", ["reload", "norow"])
+def test_lbist_run_reduced(build):
+    run_cocotb("test_lbist_run", f"tb_{build}_n2", num_nodes=2, build=build, testcase="test_lbist_reduced")
 
 
 def test_lbist_run_wrapped():

@@ -147,7 +147,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
 | Line and branch coverage of the RTL | 90 percent each, every cover point | 94.04 percent of lines and 95.61 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (the six of `fr_lbist` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Mutants | every one killed, at most two waived | 40 in the table (20 control, 20 data path): 33 killed, 5 proved equivalent (M26 by eqy; M17, M19, M31 and M05 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). CI ran every row on the revision before the M05 proof, when M05 survived; the M05 row was then run alone (`tools/mutants.py run --only M05`, proved in 5 s) and its control is reported different. M41 to M46 were drawn over `fr_lbist` and the lines changed since the core wrapper, and all six are killed (`dv/mutants.tsv`) | `make mutants` |
-| Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs | `make test` (`test_lbist_run`, `test_lbist_control`) |
+| Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs; the 2-node run pairs of the reload-only and no-row builds, added after the CI run, equal to the model when run alone | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
@@ -296,9 +296,11 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   gates, because any gate in it delays the whole clock tree at layout, and the flops that take the
   segment fields straight from the update data then miss hold by more than the flow can buffer (a
   gated version of 1,397 cells stopped at clock tree synthesis).
-- The logic BIST tests run on the default build only (2 and 16 nodes, and the 4-node wrapper
-  build), not on the three reduced builds, which are linted and elaborated with `fr_lbist` in them.
-  The TAP stress sends START only with PATTERNS or SEED at zero, so it never starts a run.
+- The logic BIST tests run on the default build (2 and 16 nodes, and the 4-node wrapper build).
+  Each reduced build gets one short run pair only, checked against the model: the history pair on
+  the 16-node no-compare build, and a 2-node pair of 4-pattern runs that must pass and then fail on
+  the reload-only and the no-row builds (`test_lbist_reduced`). The TAP stress sends START only
+  with PATTERNS or SEED at zero, so it never starts a run.
 - LBIST stuck-at coverage of the sample core after 4,096 patterns is 95.68 percent, slightly below
   the 95.85 percent of purely random chain loads behind the same mask (`make test`,
   `test_lbist_coverage`); the figure is information and has no target.
