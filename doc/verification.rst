@@ -802,9 +802,12 @@ depend on earlier chain contents or pending responses when C covers the
 chains, and does depend on them when it does not.
 
 ``test_lbist_run.py`` uses the 16-node ``fr_tb`` build of the scan tests and
-the 4-node ``fr_wrap_tb`` build of the wrapper tests, so it adds no simulator
-build. A test sends CONFIG and MASK on the pads and writes START, PATTERNS,
-SEED and EXPECTED through the TAP. Every returned word is compared with the
+the 4-node ``fr_wrap_tb`` build of the wrapper tests. ``test_lbist_history``
+also runs on the 16-node no-compare build of the efficiency seeds, and
+``test_lbist_reduced`` runs on 2-node ``fr_tb`` builds of the reload-only and
+no-row options, the two simulator builds that the LBIST tests add. A test
+sends CONFIG and MASK on the pads and writes START, PATTERNS, SEED and
+EXPECTED through the TAP. Every returned word is compared with the
 model, and then the LBIST segment must read DONE, PASS or FAIL as EXPECTED
 says, COMPLETED of K, the model's SIGNATURE, the write fields as written and
 no other status bit, with ``sts_lbist_busy`` low and ``sts_lbist_fail`` equal
@@ -839,6 +842,12 @@ the AND term of cell ``stuck_position`` of chain ``stuck_chain`` at
        the second after another geometry, its patterns, the first CONFIG and
        MASK again and a PATTERN that leaves pending responses. Both give the
        same signature (design review L3)
+   * - ``test_lbist_reduced``
+     - two nodes of random width with C of 16 to 18, in the reload-only and
+       the no-row build. A run of 4 patterns with the model's signature as
+       EXPECTED must pass. After a capture PATTERN and a PATTERN that leaves
+       pending responses, the same run with one EXPECTED bit flipped must
+       fail with the model's signature
    * - ``test_lbist_span``
      - a run and the same packets with good CRCs from pads that never gap
        take the same number of cycles on ``out_data``, from the first
@@ -1079,23 +1088,29 @@ which is read only after an update has loaded it) is proved equivalent to
 and the same setup reports a difference for the reset value of the refused
 flag and for M26 with an update taken in the first cycle after reset.
 
-M17, M19 (reset values of the head's geometry registers) and M31 (the reset
-value of the node's packet-type flag) are proved by k-induction on miters of
-two copies written by hand (``fr_host_miter.sv``, ``fr_node_miter.sv``), with
+M17, M19 (reset values of the head's geometry registers), M05 (the reset
+value of the head's CONFIG done flag) and M31 (the reset value of the node's
+packet-type flag) are proved by k-induction on miters of two copies written by
+hand (``fr_host_miter.sv``, ``fr_node_miter.sv``), with
 every register asserted equal in both copies except those the mutant may
 leave apart, each of which is tied to the state in which it is not read. The
 node's clock-gate wrapper is turned into an enable on ``clk`` for these runs
 only. M17 holds only with the ring modeled as returning what the head sent,
 two cycles later, because ``fr_host`` alone does differ at its ports. For
 each miter an unchanged copy passes and a fault on a nearby line is reported
-different. M36 (the OTP bit index's reset value) is killed by the OTP model's
-check of the idle address and bit. M11 and M23 are waived: they differ at
-``fr_mbist``'s ports only in reset and the cycle after it. M05 (the reset
-value of the CONFIG checker's done flag) survives since the head gained its
-logic BIST source and is listed as a known survivor: the flag is read only in
-the CONFIG check state, which every CONFIG header enters through a start that
-clears it, so it looks equivalent by reading, but no proof has been run. Rows whose line has
-gone from the RTL leave the table, and later draws add rows to keep 30.
+different. M05 is proved on the head miter with the mutated ``fr_host_cfg``
+in the second copy. The
+flag is read only in the CONFIG check state, and the head enters that state
+only through an accepted CONFIG header, whose start clears the flag in both
+copies. The proof keeps the flag apart only while the head is outside the
+CONFIG store, trailer and check states, and it runs with the logic BIST
+inputs free, so generated words are covered as well as pad words. Its control
+also sets the flag at a CONFIG start, so the check decides before the multiply
+ends, and the same setup reports a difference at the ports. M36 (the OTP bit
+index's reset value) is killed by the OTP model's check of the idle address
+and bit. M11 and M23 are waived: they differ at ``fr_mbist``'s ports only in
+reset and the cycle after it. Rows whose line has gone from the RTL leave the
+table, and later draws add rows to keep 30.
 
 What was run
 ------------
