@@ -63,7 +63,24 @@ module fr_host_chk #(
     input logic geo_compare_q,
     input logic word_valid_q,
     input logic drop_advance,
-    input logic emit_commit
+    input logic emit_commit,
+    input logic pad_in_ready,
+    input logic pk_in_ready,
+    input logic pk_keep,
+    input logic pk_cut,
+    input logic [8:0] pk_out_free,
+    input logic host_source,
+    input logic host_keep,
+    input logic credit_stop,
+    input logic credit_wait,
+    input logic tap_wr_host,
+    input logic [3:0] tap_wr_host_data,
+    input logic rt_valid,
+    input logic rt_sop,
+    input logic rt_eop,
+    input logic out_sop,
+    input logic out_eop,
+    input logic tail_pending
 );
 
   `include "fr_pkt.vh"
@@ -333,8 +350,162 @@ module fr_host_chk #(
   // segment read view
   a_seg_view :
   assert property (@(posedge clk) disable iff (!checking)
-      seg_host_rd[FR_HOST_HOLD] == hold_armed_q &&
-      seg_host_rd[FR_HOST_DROP_LSB-1:0] == '0 && seg_host_rd[63:FR_HOST_HOLD+1] == '0);
+      seg_host_rd[FR_HOST_HOLD] == hold_armed_q && seg_host_rd[FR_HOST_SOURCE_ACTIVE] == host_source &&
+      seg_host_rd[FR_HOST_KEEP_ACTIVE] == host_keep && seg_host_rd[FR_HOST_CREDIT_WAIT] == credit_wait &&
+      seg_host_rd[FR_HOST_FORCE_UNCONFIGURED:FR_HOST_CLEAR_COUNTERS] == '0 &&
+      seg_host_rd[FR_HOST_DROP_LSB-1:FR_HOST_KEEP+1] == '0 && seg_host_rd[63:FR_HOST_CREDIT_WAIT+1] == '0);
+
+  // SOURCE and KEEP read back as last written. An update without an action
+  // bit that writes them back is ignored, and any other one waits, which
+  // shows in the read view in the next cycle, well inside the update gap.
+  wire host_write_ignored = (tap_wr_host_data[FR_HOST_FORCE_UNCONFIGURED:FR_HOST_CLEAR_COUNTERS] == '0) &&
+      (tap_wr_host_data[FR_HOST_KEEP:FR_HOST_SOURCE] == seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE]);
+
+  a_host_write_waits :
+  assert property (@(posedge clk) disable iff (!checking)
+      tap_wr_host && !host_write_ignored |=>
+      seg_host_rd[FR_HOST_PENDING] &&
+      seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE] == $past(
+      tap_wr_host_data[FR_HOST_KEEP:FR_HOST_SOURCE]
+  ));
+
+  a_host_write_ignored :
+  assert property (@(posedge clk) disable iff (!checking)
+      tap_wr_host && host_write_ignored && !host_apply |=>
+      $stable(
+      seg_host_rd[FR_HOST_PENDING]
+  ) && $stable(
+      seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE]
+  ));
+
+  // SOURCE and KEEP in effect change only where an update is applied, and a
+  // burst is cut in the first cycle of the pads source or of a logic BIST run.
+  logic source_last_q;
+  logic keep_last_q;
+  logic apply_last_q;
+  logic lb_active_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_last_q <= 1'b0;
+      keep_last_q <= 1'b0;
+      apply_last_q <= 1'b0;
+      lb_active_last_q <= 1'b0;
+    end else begin
+      source_last_q <= host_source;
+      keep_last_q <= host_keep;
+      apply_last_q <= host_apply;
+      lb_active_last_q <= lb_active;
+    end
+  end
+
+  a_source_at_apply :
+  assert property (@(posedge clk) disable iff (!checking)
+      (host_source != source_last_q) || (host_keep != keep_last_q) |-> apply_last_q);
+
+  a_cut :
+  assert property (@(posedge clk) disable iff (!checking)
+      pk_cut == ((source_last_q && !host_source) || (lb_active && !lb_active_last_q)));
+
+  a_keep :
+  assert property (@(posedge clk) disable iff (!checking) pk_keep == (host_source && host_keep && !lb_active));
+
+  // one input port ready at a time, the one SOURCE selects
+  a_ready_port :
+  assert property (@(posedge clk) disable iff (!checking)
+      (pad_in_ready || pk_in_ready) == in_ready && !(pad_in_ready && host_source) &&
+      !(pk_in_ready && !host_source));
+
+  a_queue_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n [* 2] |-> !pk_in_ready && !pad_in_ready);
+
+  // The tail never returns more words than it took on the ring. Counted per
+  // cycle, the words on its output, in its skid register and part-packed
+  // grow by no more than the ring word that arrived.
+  logic [1:0] tail_limit_q;
+  logic tail_limit_valid_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_limit_q <= '0;
+      tail_limit_valid_q <= 1'b0;
+    end else begin
+      tail_limit_q <= 2'(tail_skid_valid) + 2'(tail_pending) + 2'(rt_valid);
+      tail_limit_valid_q <= 1'b1;
+    end
+  end
+
+  a_tail_no_gain :
+  assert property (@(posedge clk) disable iff (!checking)
+      tail_limit_valid_q |-> 2'(out_valid) + 2'(tail_skid_valid) + 2'(tail_pending) <= tail_limit_q);
+
+  // And per packet: the pad words of every returned packet, trailer
+  // included, are at most its ring words.
+  localparam int PACKETS = 4;
+  logic [15:0] ring_in_q;
+  logic [15:0] pad_out_q;
+  logic [15:0] ring_taken_q[PACKETS];
+  logic [2:0] ring_taken_count_q;
+  wire ring_packet_end = rt_valid && rt_eop;
+  wire pad_packet_end = out_valid && out_eop;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_in_q <= '0;
+      pad_out_q <= '0;
+      ring_taken_count_q <= '0;
+    end else begin
+      if (rt_valid) ring_in_q <= rt_sop ? 16'd1 : ring_in_q + 16'd1;
+      if (out_valid) pad_out_q <= out_sop ? 16'd1 : pad_out_q + 16'd1;
+      if (pad_packet_end) begin
+        for (int i = 0; i < PACKETS - 1; i++) ring_taken_q[i] <= ring_taken_q[i+1];
+      end
+      if (ring_packet_end) begin
+        ring_taken_q[int'(ring_taken_count_q)-int'(pad_packet_end)] <= ring_in_q + 16'd1;
+      end
+      ring_taken_count_q <= ring_taken_count_q + 3'(ring_packet_end) - 3'(pad_packet_end);
+    end
+  end
+
+  a_packet_ring_count_bound :
+  assert property (@(posedge clk) disable iff (!checking) ring_taken_count_q < 3'(PACKETS));
+
+  a_packet_out_after_ring :
+  assert property (@(posedge clk) disable iff (!checking) pad_packet_end |-> ring_taken_count_q != '0);
+
+  a_packet_out_le_ring :
+  assert property (@(posedge clk) disable iff (!checking)
+      pad_packet_end |-> pad_out_q + 16'd1 <= ring_taken_q[0]);
+
+  // PKT_OUT never overflows, seen from the head: a ring word goes out while
+  // words are kept only if the free count, less a write it may not show yet,
+  // covers that word, every ring word in flight and every word the tail
+  // holds. Between ring words that sum only falls, by the two checks above.
+  logic [5:0] flight_words_q;
+  logic out_kept_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_words_q  <= '0;
+      out_kept_last_q <= 1'b0;
+    end else begin
+      flight_words_q  <= flight_words_q + 6'(rh_valid) - 6'(rt_valid);
+      out_kept_last_q <= out_valid && pk_keep;
+    end
+  end
+
+  wire [9:0] words_owed = 10'(flight_words_q) + 10'(rh_valid) + 10'(out_valid) + 10'(tail_skid_valid) +
+      10'(tail_pending);
+  wire [9:0] free_sure = 10'(pk_out_free) - 10'(out_kept_last_q);
+
+  a_ring_words_bound :
+  assert property (@(posedge clk) disable iff (!checking) 32'(flight_words_q) <= NUM_NODES);
+
+  a_credit_room :
+  assert property (@(posedge clk) disable iff (!checking)
+      emit && pk_keep |-> (10'(pk_out_free) >= 10'(out_kept_last_q)) && (free_sure >= words_owed + 10'd1));
+
+  a_credit_stops_ring :
+  assert property (@(posedge clk) disable iff (!checking) credit_stop |-> !emit);
+
+  a_credit_wait_stopped :
+  assert property (@(posedge clk) disable iff (!checking) credit_wait |-> credit_stop);
 
   // input queue and packets in flight
   a_state_legal :
@@ -382,12 +553,6 @@ module fr_host_chk #(
   assert property (@(posedge clk) disable iff (!checking) tail_skid_valid |-> !tail_push_second);
 
   // logic BIST run
-  logic lb_active_last_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lb_active_last_q <= 1'b0;
-    else lb_active_last_q <= lb_active;
-  end
-
   a_run_quiet_boundary :
   assert property (@(posedge clk) disable iff (!checking)
       lb_quiet |-> lb_pending && !lb_active && (pad_due_q == '0) && !pad_take && !in_ready);
@@ -449,5 +614,10 @@ bind fr_host fr_host_chk #(
     .tail_skid_valid (u_tail.skid_valid_q),
     .tail_push_second(u_tail.push_second),
     .tail_packed     (u_tail.rt_packed),
-    .tail_take_bits  (u_tail.take_bits)
+    .tail_take_bits  (u_tail.take_bits),
+    .tail_pending    (u_tail.pack_pending),
+    .in_valid        (u_in.word_in_valid),
+    .in_ready        (u_in.in_ready_q),
+    .in_data         (u_in.word_in_data),
+    .pad_in_ready    (in_ready)
 );

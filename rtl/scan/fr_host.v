@@ -9,6 +9,9 @@
 // FR_PACE_BITS are repacked one per ring word group and paced, and the tail
 // packs them back and rebuilds the trailer. During a logic BIST run the head
 // takes generated packets in place of pad words and keeps the pads stopped.
+// With SOURCE at 1 the words come from the AXI PKT_IN queue instead of the
+// pads, and with KEEP as well the head sends a ring word only while PKT_OUT
+// has room for every word still to return.
 module fr_host (
     clk,
     rst_n,
@@ -44,6 +47,12 @@ module fr_host (
     lb_valid,
     lb_data,
     lb_pop,
+    pk_in_valid,
+    pk_in_ready,
+    pk_in_data,
+    pk_cut,
+    pk_keep,
+    pk_out_free,
     tap_wr_host,
     tap_wr_host_data,
     seg_host_rd,
@@ -53,6 +62,7 @@ module fr_host (
 
   `include "fr_pkt.vh"
   `include "fr_seg.vh"
+  `include "fr_axi.vh"
 
   parameter NUM_NODES = 16;
 
@@ -100,6 +110,14 @@ module fr_host (
   input wire lb_valid;
   input wire [FR_WORD_W-1:0] lb_data;
   output wire lb_pop;
+
+  // AXI packet queues
+  input wire pk_in_valid;
+  output wire pk_in_ready;
+  input wire [FR_WORD_W-1:0] pk_in_data;
+  output wire pk_cut;
+  output wire pk_keep;
+  input wire [FR_AXI_RET_W-1:0] pk_out_free;
 
   // segment network
   input wire tap_wr_host;
@@ -188,6 +206,8 @@ module fr_host (
   wire head_single;
   wire [FR_HDR_LEN_W-1:0] head_length;
   wire pad_boundary;
+  wire host_source;
+  wire host_keep;
 
   fr_host_in #(
       .NUM_NODES(NUM_NODES)
@@ -197,6 +217,10 @@ module fr_host (
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .in_data        (in_data),
+      .pk_in_valid    (pk_in_valid),
+      .pk_in_ready    (pk_in_ready),
+      .pk_in_data     (pk_in_data),
+      .in_source      (host_source),
       .queue_pop      (queue_pop),
       .queue_valid    (queue_valid),
       .queue_word     (queue_word),
@@ -346,6 +370,20 @@ module fr_host (
   wire resync_d;
   wire unconfigured_d;
 
+  // PKT_OUT credit. While returned words are kept, every state that sends a
+  // ring word waits for the credit, as a payload word waits for the capture
+  // release. The stop is formed from flops only, so it sees a run a cycle
+  // late, which is safe because the head holds no word in the first cycle of a
+  // run or in the cycle after it.
+  wire credit_ok;
+  reg lb_active_last_q;
+  wire credit_stop = host_source && host_keep && !lb_active_last_q && !credit_ok;
+
+  // A header that passes every check and goes on the ring at once. It is
+  // formed from the decision flops, so the credit stays off the take path.
+  wire header_sends = word_crc_ok_q && word_format_ok_q && word_length_ok_q && !word_is_config &&
+      !(word_is_framed && (unconfigured_q || (resync_q && !word_discard)));
+
   wire packet_is_pattern = (packet_opcode_q == FR_OP_PATTERN);
   wire packet_is_framed = (packet_opcode_q == FR_OP_MASK) || packet_is_pattern ||
       (packet_opcode_q == FR_OP_FLUSH);
@@ -380,7 +418,7 @@ module fr_host (
       .pack_start (header_accept),
       .pack_frames(word_is_pattern ? geo_frames_q : FLUSH_FRAMES),
       .pack_active(state_q == ST_PACK),
-      .pack_hold  (hold_hit),
+      .pack_hold  (hold_hit || credit_stop),
       .frame_bits (geo_bits_q[FRAME_LEFT_W-1:0]),
       .word_valid (word_valid_q && (words_left_q != {FR_HDR_LEN_W{1'b0}})),
       .word_data  (word_data_q),
@@ -433,7 +471,8 @@ module fr_host (
   wire cfg_accept = cfg_decide && cfg_good && !hold_armed_q;
 
   // ring-side CONFIG words
-  wire fwd_geo_step = (state_q == ST_CFG_FWD) && fwd_step_q[0] && (fwd_step_q != FWD_COMMON);
+  wire fwd_step = (state_q == ST_CFG_FWD) && !credit_stop;
+  wire fwd_geo_step = fwd_step && fwd_step_q[0] && (fwd_step_q != FWD_COMMON);
   wire [STORE_W-1:0] fwd_stored = cfg_store_q[0];
   wire [FR_WORD_W-1:0] fwd_word = {
     fwd_stored[STORE_W-1:FR_CFG_RSVD_LSB], {FR_CFG_RSVD_W{1'b0}}, fwd_stored[FR_CFG_RSVD_LSB-1:0]
@@ -526,7 +565,7 @@ module fr_host (
         // word and the hunt goes on. While a segment update waits the pads stop
         // at a packet boundary, so every word already taken still belongs to a
         // packet that is finished here.
-        take = word_valid_q;
+        take = word_valid_q && !(credit_stop && header_sends);
         if (take) begin
           if (!word_crc_ok_q) begin
             drop[FR_DROP_HDR_CRC] = !hunt_counted_q;
@@ -579,7 +618,7 @@ module fr_host (
       end
 
       ST_PAYLOAD: begin
-        take = word_valid_q && !hold_hit;
+        take = word_valid_q && !hold_hit && !credit_stop;
         emit = take;
         emit_data = word_data_q & tail_mask;
         if (take && words_last) state_d = ST_TRAILER;
@@ -604,7 +643,7 @@ module fr_host (
       end
 
       ST_TRAILER: begin
-        take = word_valid_q;
+        take = word_valid_q && !credit_stop;
         if (take) begin
           emit = 1'b1;
           emit_eop = 1'b1;
@@ -648,16 +687,16 @@ module fr_host (
       end
 
       ST_CFG_FWD: begin
-        emit = 1'b1;
+        emit = !credit_stop;
         if (fwd_step_q == {FWD_W{1'b0}}) begin
           emit_sop  = 1'b1;
           emit_data = CONFIG_HEADER;
         end else if (fwd_step_q == FWD_TRAILER) begin
-          take = 1'b1;
+          take = emit;
           emit_eop = 1'b1;
           emit_commit = 1'b1;
           emit_data = trailer_word;
-          state_d = ST_HEADER;
+          if (emit) state_d = ST_HEADER;
         end else if (fwd_step_q == FWD_COMMON) begin
           emit_data = common_word;
         end else if (fwd_step_q[0]) begin
@@ -755,10 +794,10 @@ module fr_host (
 
       if (state_q == ST_CFG_TRAILER) cfg_crc_ok_q <= crc_match;
 
-      if (state_q == ST_CFG_FWD) begin
-        fwd_step_q <= fwd_step_q + 1'b1;
-      end else begin
+      if (state_q != ST_CFG_FWD) begin
         fwd_step_q <= {FWD_W{1'b0}};
+      end else if (fwd_step) begin
+        fwd_step_q <= fwd_step_q + 1'b1;
       end
 
       // running prefix and rank over the node positions already sent
@@ -857,7 +896,33 @@ module fr_host (
     rh_data_q <= emit_data;
   end
 
-  // drop counters, segment updates and trailer state
+  // CREDIT_WAIT: a word is due on the ring and the credit holds it. A frame
+  // being repacked always has a word due.
+  reg send_due;
+  always @(*) begin
+    case (state_q)
+      ST_HEADER: send_due = word_valid_q && header_sends;
+      ST_PAYLOAD, ST_TRAILER: send_due = word_valid_q;
+      ST_PACK, ST_CFG_FWD: send_due = 1'b1;
+      default: send_due = 1'b0;
+    endcase
+  end
+
+  wire credit_wait = credit_stop && send_due;
+
+  // A logic BIST grant cuts a PKT_IN burst, in the first cycle of the run.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_active_last_q <= 1'b0;
+    end else begin
+      lb_active_last_q <= lb_active;
+    end
+  end
+
+  wire source_cut;
+  wire [1:0] tail_held;
+
+  // drop counters, segment updates, credit and trailer state
   fr_host_status #(
       .NUM_NODES(NUM_NODES)
   ) u_status (
@@ -871,9 +936,19 @@ module fr_host (
       .host_quiet             (host_quiet_int),
       .host_pending           (host_pending),
       .host_force_unconfigured(host_force_unconfigured),
+      .host_source            (host_source),
+      .host_keep              (host_keep),
+      .host_source_cut        (source_cut),
       .trailer_emit           (trailer_emit),
       .trailer_out            (trailer_out),
       .inflight_empty         (inflight_empty),
+      .ring_sent              (rh_valid_q),
+      .ring_back              (rt_valid),
+      .out_sent               (out_valid),
+      .tail_held              (tail_held),
+      .pk_out_free            (pk_out_free),
+      .credit_ok              (credit_ok),
+      .credit_wait            (credit_wait),
       .unconfigured           (unconfigured_q),
       .resync                 (resync_q),
       .hold_armed             (hold_armed_q),
@@ -896,7 +971,8 @@ module fr_host (
       .out_eop       (out_eop),
       .cap_start     (cap_start),
       .cap_fault     (cap_fault),
-      .trailer_out   (trailer_out)
+      .trailer_out   (trailer_out),
+      .tail_held     (tail_held)
   );
 
   assign rh_valid = rh_valid_q;
@@ -905,6 +981,8 @@ module fr_host (
   assign rh_commit = rh_commit_q;
   assign rh_data = rh_data_q;
   assign host_quiet = host_quiet_int;
+  assign pk_keep = host_source && host_keep && !lb_active;
+  assign pk_cut = source_cut || (lb_active && !lb_active_last_q);
   assign host_unconfigured = unconfigured_q;
   assign host_resync = resync_q;
 

@@ -1,19 +1,24 @@
 // Pad input register, header pre-checks and a three-word input queue.
-// Each accepted word is registered as it comes off the pads, checked as if it
-// were a header (CRC-8, opcode and flags) and queued with the results, so the
-// head decides on registered flags. Ready is registered and counts the word in
-// the input register, so a full queue never drops a word. The queue shifts
-// towards its head entry, so the head reads a register and no read mux.
-// While a segment update waits, ready also falls at the next packet boundary
-// on the pads, found by following the header lengths of the words taken. The
-// head corrects that framing as it decides each header, and the buffered words
-// behind the header are framed again from there.
+// The input is the pads or, while SOURCE is 1, the AXI PKT_IN queue, and the
+// two are handled alike. Each accepted word is registered as it comes in,
+// checked as if it were a header (CRC-8, opcode and flags) and queued with the
+// results, so the head decides on registered flags. Ready is registered and
+// counts the word in the input register, so a full queue never drops a word.
+// The queue shifts towards its head entry, so the head reads a register and no
+// read mux. While a segment update waits, ready also falls at the next packet
+// boundary on the input, found by following the header lengths of the words
+// taken. The head corrects that framing as it decides each header, and the
+// buffered words behind the header are framed again from there.
 module fr_host_in (
     clk,
     rst_n,
     in_valid,
     in_ready,
     in_data,
+    pk_in_valid,
+    pk_in_ready,
+    pk_in_data,
+    in_source,
     queue_pop,
     queue_valid,
     queue_word,
@@ -46,6 +51,12 @@ module fr_host_in (
   input wire in_valid;
   output wire in_ready;
   input wire [FR_WORD_W-1:0] in_data;
+
+  // AXI PKT_IN queue, taken in place of the pads while SOURCE is 1
+  input wire pk_in_valid;
+  output wire pk_in_ready;
+  input wire [FR_WORD_W-1:0] pk_in_data;
+  input wire in_source;
 
   // head side
   input wire queue_pop;
@@ -107,12 +118,18 @@ module fr_host_in (
     end
   endfunction
 
-  // pad input register
+  // Input register. The ready flop counts for either source, and a copy of
+  // it per port keeps both readies on flops. The source changes only at a
+  // quiet point, where ready is low and is still low in the next cycle.
   reg in_ready_q;
+  reg pad_ready_q;
+  reg queue_ready_q;
   reg in_word_valid_q;
   reg [FR_WORD_W-1:0] in_word_q;
 
-  wire in_take = in_valid && in_ready_q;
+  wire word_in_valid = in_source ? pk_in_valid : in_valid;
+  wire [FR_WORD_W-1:0] word_in_data = in_source ? pk_in_data : in_data;
+  wire in_take = word_in_valid && in_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +140,7 @@ module fr_host_in (
   end
 
   always @(posedge clk) begin
-    in_word_q <= in_data;
+    in_word_q <= word_in_data;
   end
 
   // header checks that do not depend on the geometry
@@ -255,9 +272,9 @@ module fr_host_in (
 
   // Words still due after the registered word, as flags. The boundary comes
   // next when none is due, or when the word taken now is the last one. A word
-  // taken at a boundary is a header, so it is checked straight off the pads to
+  // taken at a boundary is a header, so it is checked straight off the input to
   // stop behind it without a pause when it is a packet of one word.
-  wire pad_frames = frames_by_length(in_data);
+  wire pad_frames = frames_by_length(word_in_data);
   reg due_none;
   reg due_one;
   always @(*) begin
@@ -285,6 +302,7 @@ module fr_host_in (
   wire buffer_empty = fifo_empty && !in_word_valid_q;
   wire head_wants = head_starved && buffer_empty && !in_take;
   wire pad_stop = stop_request && boundary_next && !head_wants;
+  wire ready_next = (fifo_used_d < IN_DEPTH) && !pad_stop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,11 +325,15 @@ module fr_host_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_count_q <= {COUNT_W{1'b0}};
-      in_ready_q   <= 1'b0;
+      fifo_count_q  <= {COUNT_W{1'b0}};
+      in_ready_q    <= 1'b0;
+      pad_ready_q   <= 1'b0;
+      queue_ready_q <= 1'b0;
     end else begin
-      fifo_count_q <= fifo_count_d;
-      in_ready_q   <= (fifo_used_d < IN_DEPTH) && !pad_stop;
+      fifo_count_q  <= fifo_count_d;
+      in_ready_q    <= ready_next;
+      pad_ready_q   <= ready_next && !in_source;
+      queue_ready_q <= ready_next && in_source;
     end
   end
 
@@ -341,7 +363,8 @@ module fr_host_in (
     end
   end
 
-  assign in_ready = in_ready_q;
+  assign in_ready = pad_ready_q;
+  assign pk_in_ready = queue_ready_q;
   assign queue_valid = (fifo_count_q != {COUNT_W{1'b0}});
   assign queue_word = fifo_q[0][FR_WORD_W-1:0];
   assign queue_crc_ok = fifo_q[0][FR_WORD_W];

@@ -20,7 +20,8 @@ module fr_host_tail (
     out_eop,
     cap_start,
     cap_fault,
-    trailer_out
+    trailer_out,
+    tail_held
 );
 
   `include "fr_pkt.vh"
@@ -53,8 +54,9 @@ module fr_host_tail (
   output wire cap_start;
   input wire cap_fault;
 
-  // packets out
+  // packets out, and words held behind the output register
   output wire trailer_out;
+  output wire [1:0] tail_held;
 
   // packet fields at the header
   wire [FR_HDR_OP_W-1:0] rt_opcode = rt_data[FR_HDR_OP_LSB+:FR_HDR_OP_W];
@@ -270,6 +272,11 @@ module fr_host_tail (
   always @(posedge clk) begin
     out_data_q <= load_trailer ? {status, crc_live} : load_data;
   end
+
+  // A part-packed word leaves with its trailer, and the ring word that
+  // brought its first bits wrote nothing out, so no packet returns more words
+  // than it took on the ring.
+  assign tail_held = {1'b0, skid_valid_q} + {1'b0, pack_pending};
 
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
