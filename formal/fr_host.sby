@@ -23,6 +23,7 @@ prep -top fr_host_prop
 [files]
 ../rtl/include/fr_pkt.vh
 ../rtl/include/fr_seg.vh
+../rtl/include/fr_axi.vh
 ../rtl/include/fr_build.vh
 ../rtl/wrap/fr_cg.v
 ../rtl/scan/fr_host_crc16.v

@@ -1,7 +1,8 @@
-// Bus head with free pads, ring return, capture side and TCK writes. A
-// PATTERN header may leave on the ring only while the head is configured, and
-// only after a CONFIG has left on the ring with COMMIT on its trailer. The head
-// is quiet for a segment update only between packets on the ring.
+// Bus head with free pads, PKT_IN queue, PKT_OUT free count, ring return,
+// capture side and host updates. A PATTERN header may leave on the ring only
+// while the head is configured, and only after a CONFIG has left on the ring
+// with COMMIT on its trailer. The head is quiet for a segment update only
+// between packets on the ring.
 module fr_host_prop #(
     parameter NUM_NODES = 2
 ) (
@@ -17,7 +18,10 @@ module fr_host_prop #(
     input wire        cap_fault,
     input wire        cap_upd_pending,
     input wire        tap_wr_host,
-    input wire [ 1:0] tap_wr_host_data
+    input wire [ 3:0] tap_wr_host_data,
+    input wire        pk_in_valid,
+    input wire [31:0] pk_in_data,
+    input wire [ 8:0] pk_out_free
 );
 
   `include "fr_pkt.vh"
@@ -72,6 +76,12 @@ module fr_host_prop #(
       .lb_valid         (1'b0),
       .lb_data          (32'd0),
       .lb_pop           (),
+      .pk_in_valid      (pk_in_valid),
+      .pk_in_ready      (),
+      .pk_in_data       (pk_in_data),
+      .pk_cut           (),
+      .pk_keep          (),
+      .pk_out_free      (pk_out_free),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (),

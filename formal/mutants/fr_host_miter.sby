@@ -39,6 +39,7 @@ tcl fr_cg_enable.tcl fr_host_miter
 [files]
 ../../../rtl/include/fr_pkt.vh
 ../../../rtl/include/fr_seg.vh
+../../../rtl/include/fr_axi.vh
 ../../../rtl/include/fr_build.vh
 ../../../rtl/scan/fr_host_crc16.v
 ../../../rtl/scan/fr_host_in.v

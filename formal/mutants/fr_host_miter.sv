@@ -15,7 +15,10 @@ module fr_host_miter #(
     input wire        cap_fault,
     input wire        cap_upd_pending,
     input wire        tap_wr_host,
-    input wire [ 1:0] tap_wr_host_data
+    input wire [ 3:0] tap_wr_host_data,
+    input wire        pk_in_valid,
+    input wire [31:0] pk_in_data,
+    input wire [ 8:0] pk_out_free
 );
 
   // Both copies start in reset, and later resets come from the free input.
@@ -43,6 +46,9 @@ module fr_host_miter #(
   wire [15:0] gold_lb_pattern_len;
   wire [15:0] gold_lb_flush_len;
   wire        gold_lb_pop;
+  wire        gold_pk_in_ready;
+  wire        gold_pk_cut;
+  wire        gold_pk_keep;
 
   wire        gate_in_ready;
   wire        gate_out_valid;
@@ -64,6 +70,9 @@ module fr_host_miter #(
   wire [15:0] gate_lb_pattern_len;
   wire [15:0] gate_lb_flush_len;
   wire        gate_lb_pop;
+  wire        gate_pk_in_ready;
+  wire        gate_pk_cut;
+  wire        gate_pk_keep;
 
   // Ring tail. Without RING_RETURN it is a free input. With it, the ring is
   // NUM_NODES register stages that return every word the head sent, with the
@@ -157,6 +166,12 @@ module fr_host_miter #(
       .lb_valid         (1'b0),
       .lb_data          (32'd0),
       .lb_pop           (gold_lb_pop),
+      .pk_in_valid      (pk_in_valid),
+      .pk_in_ready      (gold_pk_in_ready),
+      .pk_in_data       (pk_in_data),
+      .pk_cut           (gold_pk_cut),
+      .pk_keep          (gold_pk_keep),
+      .pk_out_free      (pk_out_free),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (gold_seg_host_rd),
@@ -201,6 +216,12 @@ module fr_host_miter #(
       .lb_valid         (1'b0),
       .lb_data          (32'd0),
       .lb_pop           (gate_lb_pop),
+      .pk_in_valid      (pk_in_valid),
+      .pk_in_ready      (gate_pk_in_ready),
+      .pk_in_data       (pk_in_data),
+      .pk_cut           (gate_pk_cut),
+      .pk_keep          (gate_pk_keep),
+      .pk_out_free      (pk_out_free),
       .tap_wr_host      (tap_wr_host),
       .tap_wr_host_data (tap_wr_host_data),
       .seg_host_rd      (gate_seg_host_rd),
@@ -272,6 +293,7 @@ module fr_host_miter #(
       (u_gold.hold_armed_q == u_gate.hold_armed_q) &&
       (u_gold.hold_index_q == u_gate.hold_index_q) &&
       (u_gold.hunting_q == u_gate.hunting_q) &&
+      (u_gold.lb_active_last_q == u_gate.lb_active_last_q) &&
       (u_gold.hunt_counted_q == u_gate.hunt_counted_q) &&
       (u_gold.packet_capture_q == u_gate.packet_capture_q) &&
       (u_gold.packet_opcode_q == u_gate.packet_opcode_q) &&
@@ -299,6 +321,8 @@ module fr_host_miter #(
       (u_gold.u_in.frame_left_q == u_gate.u_in.frame_left_q) &&
       (u_gold.u_in.frame_open_q == u_gate.u_in.frame_open_q) &&
       (u_gold.u_in.in_ready_q == u_gate.u_in.in_ready_q) &&
+      (u_gold.u_in.pad_ready_q == u_gate.u_in.pad_ready_q) &&
+      (u_gold.u_in.queue_ready_q == u_gate.u_in.queue_ready_q) &&
       (u_gold.u_in.in_word_valid_q == u_gate.u_in.in_word_valid_q) &&
       (u_gold.u_pack.frame_word_q == u_gate.u_pack.frame_word_q) &&
       (u_gold.u_pack.frames_left_q == u_gate.u_pack.frames_left_q) &&
@@ -318,6 +342,14 @@ module fr_host_miter #(
       (u_gold.u_status.host_action_q == u_gate.u_status.host_action_q) &&
       (u_gold.u_status.host_pending_q == u_gate.u_status.host_pending_q) &&
       (u_gold.u_status.inflight_count_q == u_gate.u_status.inflight_count_q) &&
+      (u_gold.u_status.host_source_written_q == u_gate.u_status.host_source_written_q) &&
+      (u_gold.u_status.host_keep_written_q == u_gate.u_status.host_keep_written_q) &&
+      (u_gold.u_status.host_source_q == u_gate.u_status.host_source_q) &&
+      (u_gold.u_status.host_keep_q == u_gate.u_status.host_keep_q) &&
+      (u_gold.u_status.host_source_cut_q == u_gate.u_status.host_source_cut_q) &&
+      (u_gold.u_status.ring_count_q == u_gate.u_status.ring_count_q) &&
+      (u_gold.u_status.out_sent_last_q == u_gate.u_status.out_sent_last_q) &&
+      (u_gold.u_status.credit_ok_q == u_gate.u_status.credit_ok_q) &&
       (u_gold.u_tail.config_keep_q == u_gate.u_tail.config_keep_q) &&
       (u_gold.u_tail.crc_q == u_gate.u_tail.crc_q) &&
       (u_gold.u_tail.fault_q == u_gate.u_tail.fault_q) &&
@@ -411,6 +443,9 @@ module fr_host_miter #(
     assert (gold_lb_quiet == gate_lb_quiet);
     assert (gold_lb_geo_ok == gate_lb_geo_ok);
     assert (gold_lb_pop == gate_lb_pop);
+    assert (gold_pk_in_ready == gate_pk_in_ready);
+    assert (gold_pk_cut == gate_pk_cut);
+    assert (gold_pk_keep == gate_pk_keep);
     // The generator takes the lengths only at a grant, which needs lb_geo_ok.
     if (gold_lb_geo_ok) begin
       assert (gold_lb_pattern_len == gate_lb_pattern_len);
