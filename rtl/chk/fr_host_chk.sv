@@ -358,25 +358,37 @@ module fr_host_chk #(
   // SOURCE and KEEP read back as last written. An update without an action
   // bit that writes them back is ignored, and any other one waits, which
   // shows in the read view in the next cycle, well inside the update gap.
+  wire [1:0] write_fields = tap_wr_host_data[FR_HOST_KEEP:FR_HOST_SOURCE];
+  wire [1:0] read_fields = seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE];
+  wire read_pending = seg_host_rd[FR_HOST_PENDING];
   wire host_write_ignored = (tap_wr_host_data[FR_HOST_FORCE_UNCONFIGURED:FR_HOST_CLEAR_COUNTERS] == '0) &&
-      (tap_wr_host_data[FR_HOST_KEEP:FR_HOST_SOURCE] == seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE]);
+      (write_fields == read_fields);
+
+  logic write_taken_q;
+  logic write_ignored_q;
+  logic [1:0] fields_expected_q;
+  logic pending_before_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_taken_q <= 1'b0;
+      write_ignored_q <= 1'b0;
+      fields_expected_q <= '0;
+      pending_before_q <= 1'b0;
+    end else begin
+      write_taken_q <= tap_wr_host && !host_write_ignored;
+      write_ignored_q <= tap_wr_host && host_write_ignored && !host_apply;
+      fields_expected_q <= (tap_wr_host && !host_write_ignored) ? write_fields : read_fields;
+      pending_before_q <= read_pending;
+    end
+  end
 
   a_host_write_waits :
   assert property (@(posedge clk) disable iff (!checking)
-      tap_wr_host && !host_write_ignored |=>
-      seg_host_rd[FR_HOST_PENDING] &&
-      seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE] == $past(
-      tap_wr_host_data[FR_HOST_KEEP:FR_HOST_SOURCE]
-  ));
+      write_taken_q |-> read_pending && (read_fields == fields_expected_q));
 
   a_host_write_ignored :
   assert property (@(posedge clk) disable iff (!checking)
-      tap_wr_host && host_write_ignored && !host_apply |=>
-      $stable(
-      seg_host_rd[FR_HOST_PENDING]
-  ) && $stable(
-      seg_host_rd[FR_HOST_KEEP:FR_HOST_SOURCE]
-  ));
+      write_ignored_q |-> (read_pending == pending_before_q) && (read_fields == fields_expected_q));
 
   // SOURCE and KEEP in effect change only where an update is applied, and a
   // burst is cut in the first cycle of the pads source or of a logic BIST run.
@@ -477,7 +489,8 @@ module fr_host_chk #(
   // PKT_OUT never overflows, seen from the head: a ring word goes out while
   // words are kept only if the free count, less a write it may not show yet,
   // covers that word, every ring word in flight and every word the tail
-  // holds. Between ring words that sum only falls, by the two checks above.
+  // holds. Between ring words the words owed only fall, by the tail check
+  // above, so every kept word finds room.
   logic [5:0] flight_words_q;
   logic out_kept_last_q;
   always_ff @(posedge clk or negedge rst_n) begin

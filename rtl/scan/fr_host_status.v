@@ -185,12 +185,13 @@ module fr_host_status (
     end
   end
 
-  // The credit is decided a cycle ahead, from flops only, so it counts two
-  // words that the head may send meanwhile (CREDIT_MARGIN). Every ring word
-  // returns at most one word on the pads, and the tail holds at most its
-  // output word, a skid word and a part-packed word. The output word is
-  // counted once more, and the one before it too, because pk_out_free can
-  // miss the writes of the last two cycles.
+  // The credit flop is set a cycle ahead from flops only, so the need holds
+  // the word that the head may send in this cycle and the one in the next
+  // (CREDIT_MARGIN). A ring word returns at most one word on the pads, and the
+  // tail holds at most its output word, a skid word and a part-packed word.
+  // pk_out_free can lag the queue by a cycle, so it may miss the writes of this
+  // cycle and the last. The output word is counted once more, which keeps the
+  // free count less the last write above every word owed, whatever the lag.
   reg out_sent_last_q;
   reg credit_ok_q;
 
