@@ -26,6 +26,8 @@ module fr_cap_chk #(
     input logic                     cap_hs_idle
 );
 
+  `include "fr_axi.vh"
+
   genvar d;
 
   // Checks start after the first clock edge in reset, because the state before
@@ -290,6 +292,40 @@ module fr_cap_chk #(
 
   applied_only_from_pending :
   assert property (@(posedge clk) disable iff (!checking) !$stable(applied) |-> applied_now);
+
+  // Update timing. The update bus keeps its pulses FR_FR_UPD_GAP cycles apart, and
+  // FR_FR_UPD_GAP cycles after a pulse, where the first read after an AXI UPDATE
+  // response samples the view, the fields read what was written and an update
+  // that was not ignored is pending or applied.
+  logic [FR_UPD_GAP-1:0] update_age_q;
+  logic [FIELDS_W-1:0] update_fields_q;
+  logic update_ignored_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_age_q <= '0;
+      update_fields_q <= '0;
+      update_ignored_q <= 1'b0;
+    end else begin
+      update_age_q <= {update_age_q[FR_UPD_GAP-2:0], tap_wr_cap};
+      if (tap_wr_cap) begin
+        update_fields_q  <= fields_wr;
+        update_ignored_q <= write_ignored;
+      end
+    end
+  end
+
+  wire update_due = update_age_q[FR_UPD_GAP-1];
+
+  update_spacing :
+  assert property (@(posedge clk) disable iff (!checking) tap_wr_cap |=> !tap_wr_cap [* FR_UPD_GAP - 1]);
+
+  update_read_back_in_gap :
+  assert property (@(posedge clk) disable iff (!checking) update_due |-> fields_rd == update_fields_q);
+
+  update_pending_or_applied_in_gap :
+  assert property (@(posedge clk) disable iff (!checking)
+      update_due && !update_ignored_q |-> cap_upd_pending || applied == update_fields_q);
 
 endmodule
 

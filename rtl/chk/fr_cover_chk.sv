@@ -1,4 +1,4 @@
-// Test plan cover points, written on unit ports, and the head's PATTERN rule
+// Test plan cover points, written on unit ports, the head's PATTERN rule and the top segment's status
 /* verilator lint_off DECLFILENAME */
 
 // head: drop causes, resync, deferred writes, no PATTERN while unconfigured
@@ -336,6 +336,75 @@ module fr_cover_dcmp_chk (
 
 endmodule
 
+// top segment: CLEAR within the update gap, and unit status shown in the same cycle
+module fr_cover_top_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  6:0] upd_valid,
+    input wire [113:0] upd_data,
+    input wire [ 31:0] seg_top_rd,
+    input wire [ 63:0] seg_host_rd,
+    input wire [ 63:0] seg_cap_rd,
+    input wire [ 95:0] seg_mbist_rd,
+    input wire [ 95:0] seg_bira_rd,
+    input wire [ 63:0] seg_fuse_rd,
+    input wire [175:0] seg_lbist_rd
+);
+
+  `include "fr_seg.vh"
+  `include "fr_axi.vh"
+
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen_q <= 1'b1;
+  end
+  wire  checking = rst_n && reset_seen_q;
+
+  // some memory's last status is unrepairable
+  logic unrepairable;
+  always_comb begin
+    unrepairable = 1'b0;
+    for (int m = 0; m < FR_BR_STATUS_W / 2; m++) begin
+      if (seg_bira_rd[FR_BR_STATUS_LSB+2*m+:2] == 2'd3) unrepairable = 1'b1;
+    end
+  end
+
+  wire clear = upd_valid[FR_SEG_TOP] && upd_data[FR_TOP_CLEAR];
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!checking) |upd_valid |-> $onehot(
+      upd_valid
+  ) ##1 (upd_valid == '0) [* FR_UPD_GAP - 1]);
+
+  a_clear_in_gap :
+  assert property (@(posedge clk) disable iff (!checking)
+      clear |-> ##FR_UPD_GAP !seg_top_rd[FR_TOP_CLK_RESET_SEEN]);
+
+  a_top_follows_units :
+  assert property (@(posedge clk) disable iff (!checking)
+      seg_top_rd[FR_TOP_MBIST_BUSY] == seg_mbist_rd[FR_MB_BUSY] &&
+      seg_top_rd[FR_TOP_MBIST_DONE] == seg_mbist_rd[FR_MB_DONE] &&
+      seg_top_rd[FR_TOP_MBIST_FAIL] == seg_mbist_rd[FR_MB_FAIL] &&
+      seg_top_rd[FR_TOP_REPAIR_DONE] == seg_fuse_rd[FR_FU_REPAIR_DONE] &&
+      seg_top_rd[FR_TOP_UNREPAIRABLE] == unrepairable &&
+      seg_top_rd[FR_TOP_FUSE_FULL] == seg_fuse_rd[FR_FU_FULL] &&
+      seg_top_rd[FR_TOP_FUSE_PROG_ERR] == seg_fuse_rd[FR_FU_PROG_ERR] &&
+      seg_top_rd[FR_TOP_FUSE_FLAG] == (seg_fuse_rd[FR_FU_FLAGS_LSB+:FR_FU_FLAGS_W] != '0) &&
+      seg_top_rd[FR_TOP_CAP_FAULT] == (seg_cap_rd[FR_CAP_TIMEOUT_STICKY] ||
+      seg_cap_rd[FR_CAP_DEAD_LSB+:FR_CAP_DEAD_W] != '0) &&
+      seg_top_rd[FR_TOP_HOST_UNCONFIGURED] == seg_host_rd[FR_HOST_UNCONFIGURED] &&
+      seg_top_rd[FR_TOP_HOST_RESYNC] == seg_host_rd[FR_HOST_RESYNC] &&
+      seg_top_rd[FR_TOP_REFUSED] == (seg_mbist_rd[FR_MB_REFUSED] || seg_fuse_rd[FR_FU_REFUSED]) &&
+      seg_top_rd[FR_TOP_PENDING] == (seg_host_rd[FR_HOST_PENDING] || seg_cap_rd[FR_CAP_PENDING]) &&
+      seg_top_rd[FR_TOP_LBIST_BUSY] == seg_lbist_rd[FR_LB_BUSY] &&
+      seg_top_rd[FR_TOP_LBIST_FAIL] == seg_lbist_rd[FR_LB_FAIL]);
+
+  cov_updates_at_gap :
+  cover property (@(posedge clk) disable iff (!checking) |upd_valid ##FR_UPD_GAP |upd_valid);
+
+endmodule
+
 bind fr_host fr_cover_host_chk u_cov (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -400,4 +469,18 @@ bind fr_fuse fr_cover_fuse_chk u_cov (
 bind fr_dcmp fr_cover_dcmp_chk u_cov (
     .clk (clk),
     .step(step)
+);
+
+bind fr_top fr_cover_top_chk u_cov_top (
+    .clk         (clk),
+    .rst_n       (clk_rst_n),
+    .upd_valid   (upd_valid),
+    .upd_data    (upd_data),
+    .seg_top_rd  (seg_top_rd),
+    .seg_host_rd (seg_host_rd),
+    .seg_cap_rd  (seg_cap_rd),
+    .seg_mbist_rd(seg_mbist_rd),
+    .seg_bira_rd (seg_bira_rd),
+    .seg_fuse_rd (seg_fuse_rd),
+    .seg_lbist_rd(seg_lbist_rd)
 );

@@ -17,11 +17,19 @@ module fr_fuse_chk #(
     input wire [7:0] pulse_width_q,
     input wire [3:0] sense_width_q,
     input wire repair_done,
-    input wire reload_start
+    input wire reload_start,
+    input wire tap_wr_fuse,
+    input wire [13:0] tap_wr_fuse_data,
+    input wire [63:0] seg_fuse_rd,
+    input wire tap_wr_bira,
+    input wire [3:0] tap_wr_bira_data,
+    input wire [95:0] seg_bira_rd
 );
 
   `include "fr_mem.vh"
   `include "fr_build.vh"
+  `include "fr_seg.vh"
+  `include "fr_axi.vh"
   `include "fr_mem_fn.vh"
 
   localparam CHAIN_LEN = fr_rep_offset(NUM_MEMS, FR_HAS_ROW_REPAIR);
@@ -156,25 +164,160 @@ module fr_fuse_chk #(
   a_step_done_bound :
   assert property (@(posedge clk) disable iff (!checking) step_wait_q <= STEP_END_BOUND);
 
+  // Update timing. The read views must show an update's effect FR_UPD_GAP
+  // cycles after its pulse at the latest, where the first read after an AXI
+  // UPDATE response samples them. The refusal may be decided in the pulse cycle
+  // or the one after, so the busy flags of both are recorded.
+  wire [FR_FU_PULSE_W-1:0] view_pulse = seg_fuse_rd[FR_FU_PULSE_LSB+:FR_FU_PULSE_W];
+  wire [FR_FU_SENSE_W-1:0] view_sense = seg_fuse_rd[FR_FU_SENSE_LSB+:FR_FU_SENSE_W];
+  wire view_busy = seg_fuse_rd[FR_FU_BUSY];
+  wire view_full = seg_fuse_rd[FR_FU_FULL];
+  wire view_prog_err = seg_fuse_rd[FR_FU_PROG_ERR];
+  wire view_refused = seg_fuse_rd[FR_FU_REFUSED];
+  wire view_repair_done = seg_fuse_rd[FR_FU_REPAIR_DONE];
+  wire [FR_FU_FLAGS_W-1:0] view_flags = seg_fuse_rd[FR_FU_FLAGS_LSB+:FR_FU_FLAGS_W];
+
+  wire [FR_FU_PULSE_W-1:0] write_pulse = tap_wr_fuse_data[FR_FU_PULSE_LSB+:FR_FU_PULSE_W];
+  wire [FR_FU_SENSE_W-1:0] write_sense = tap_wr_fuse_data[FR_FU_SENSE_LSB+:FR_FU_SENSE_W];
+  wire write_program = tap_wr_fuse_data[FR_FU_PROGRAM];
+  wire write_reload = tap_wr_fuse_data[FR_FU_RELOAD];
+  wire write_ignored = !write_program && !write_reload && (write_pulse == view_pulse) &&
+      (write_sense == view_sense);
+
+  logic [FR_UPD_GAP-1:0] fuse_age_q;
+  logic [FR_UPD_GAP-1:0] bira_age_q;
+  logic ignored_q;
+  logic program_q;
+  logic reload_q;
+  logic [FR_FU_PULSE_W-1:0] pulse_q;
+  logic [FR_FU_SENSE_W-1:0] sense_q;
+  logic [FR_FU_PULSE_W-1:0] old_pulse_q;
+  logic [FR_FU_SENSE_W-1:0] old_sense_q;
+  logic old_refused_q;
+  logic [1:0] busy_seen_q;
+  logic [1:0] mbist_seen_q;
+  logic busy_next_q;
+  logic results_cleared_q;
+  logic [FR_BR_MEM_SEL_W-1:0] mem_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fuse_age_q <= '0;
+      bira_age_q <= '0;
+      ignored_q <= 1'b0;
+      program_q <= 1'b0;
+      reload_q <= 1'b0;
+      pulse_q <= '0;
+      sense_q <= '0;
+      old_pulse_q <= '0;
+      old_sense_q <= '0;
+      old_refused_q <= 1'b0;
+      busy_seen_q <= '0;
+      mbist_seen_q <= '0;
+      busy_next_q <= 1'b0;
+      results_cleared_q <= 1'b0;
+      mem_sel_q <= '0;
+    end else begin
+      fuse_age_q <= {fuse_age_q[FR_UPD_GAP-2:0], tap_wr_fuse};
+      bira_age_q <= {bira_age_q[FR_UPD_GAP-2:0], tap_wr_bira};
+      if (tap_wr_fuse) begin
+        ignored_q <= write_ignored;
+        program_q <= write_program;
+        reload_q <= write_reload;
+        pulse_q <= write_pulse;
+        sense_q <= write_sense;
+        old_pulse_q <= view_pulse;
+        old_sense_q <= view_sense;
+        old_refused_q <= view_refused;
+        busy_seen_q <= {1'b0, view_busy};
+        mbist_seen_q <= {1'b0, mbist_busy};
+        results_cleared_q <= 1'b0;
+      end else begin
+        if (fuse_age_q[0]) begin
+          busy_seen_q[1] <= view_busy;
+          mbist_seen_q[1] <= mbist_busy;
+          busy_next_q <= view_busy;
+        end
+        if (!view_full && !view_prog_err) results_cleared_q <= 1'b1;
+      end
+      if (tap_wr_bira) mem_sel_q <= tap_wr_bira_data[FR_BR_MEM_SEL_LSB+:FR_BR_MEM_SEL_W];
+    end
+  end
+
+  wire fuse_due = fuse_age_q[FR_UPD_GAP-1];
+  wire program_missing = program_q && (FR_HAS_PROGRAM == 0);
+  wire may_refuse = (|busy_seen_q) || (|mbist_seen_q) || program_missing;
+  wire must_refuse = (&busy_seen_q) || (&mbist_seen_q) || program_missing;
+  wire fields_kept = (view_pulse == old_pulse_q) && (view_sense == old_sense_q);
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!checking)
+      (tap_wr_fuse || tap_wr_bira) |=> !(tap_wr_fuse || tap_wr_bira) [* FR_UPD_GAP - 1]);
+
+  a_ignored_update :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && ignored_q |-> view_refused == old_refused_q && fields_kept);
+
+  a_refused_update :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && !ignored_q && view_refused |-> may_refuse && fields_kept);
+
+  a_accepted_update :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && !ignored_q && !view_refused |-> !must_refuse && view_pulse == pulse_q &&
+      view_sense == sense_q);
+
+  // BUSY rises in the cycle after an accepted PROGRAM or RELOAD.
+  a_action_busy :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && (program_q || reload_q) && !view_refused |-> busy_next_q);
+
+  a_reload_drops_repair_done :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && reload_q && !view_refused |-> !view_repair_done);
+
+  a_program_clears_results :
+  assert property (@(posedge clk) disable iff (!checking)
+      fuse_due && program_q && !view_refused |-> results_cleared_q || (!view_full && !view_prog_err));
+
+  // BIRA view: MEM_SEL as written, and the memory it selects shown at once
+  wire [FR_BR_MEM_SEL_W-1:0] view_mem_sel = seg_bira_rd[FR_BR_MEM_SEL_LSB+:FR_BR_MEM_SEL_W];
+  wire view_flag = seg_bira_rd[FR_BR_FLAG];
+
+  a_mem_sel_shown :
+  assert property (@(posedge clk) disable iff (!checking)
+      bira_age_q[FR_UPD_GAP-1] |-> view_mem_sel == mem_sel_q);
+
+  a_selected_memory_view :
+  assert property (@(posedge clk) disable iff (!checking)
+      (view_mem_sel < NUM_MEMS) ? (view_flag == view_flags[view_mem_sel]) :
+      (seg_bira_rd[FR_BR_FLAG:FR_BR_REPAIR_LSB] == '0));
+
 endmodule
 
 bind fr_fuse fr_fuse_chk #(
     .NUM_MEMS(NUM_MEMS),
     .MEM_LIST(MEM_LIST)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .otp_addr     (otp_addr),
-    .otp_bit      (otp_bit),
-    .otp_prog     (otp_prog),
-    .otp_sense    (otp_sense),
-    .otp_rdata    (otp_rdata),
-    .rc_shift     (rc_shift),
-    .mbist_busy   (mbist_busy),
-    .br_done      (br_done),
-    .fu_step_done (fu_step_done),
-    .pulse_width_q(pulse_width_q),
-    .sense_width_q(sense_width_q),
-    .repair_done  (repair_done),
-    .reload_start (reload_start)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .otp_addr        (otp_addr),
+    .otp_bit         (otp_bit),
+    .otp_prog        (otp_prog),
+    .otp_sense       (otp_sense),
+    .otp_rdata       (otp_rdata),
+    .rc_shift        (rc_shift),
+    .mbist_busy      (mbist_busy),
+    .br_done         (br_done),
+    .fu_step_done    (fu_step_done),
+    .pulse_width_q   (pulse_width_q),
+    .sense_width_q   (sense_width_q),
+    .repair_done     (repair_done),
+    .reload_start    (reload_start),
+    .tap_wr_fuse     (tap_wr_fuse),
+    .tap_wr_fuse_data(tap_wr_fuse_data),
+    .seg_fuse_rd     (seg_fuse_rd),
+    .tap_wr_bira     (tap_wr_bira),
+    .tap_wr_bira_data(tap_wr_bira_data),
+    .seg_bira_rd     (seg_bira_rd)
 );

@@ -1,4 +1,5 @@
-// Logic BIST checks at the top: pads closed during a run, generated packets, signature
+// Logic BIST checks: pads closed during a run, generated packets, signature, update timing
+/* verilator lint_off DECLFILENAME */
 
 module fr_lbist_chk (
     input logic         clk,
@@ -290,8 +291,8 @@ bind fr_top fr_lbist_chk u_lbist_chk (
     .clk_rst_n        (clk_rst_n),
     .in_ready         (in_ready),
     .drop_advance     (u_host.drop_advance),
-    .tap_wr_lbist     (tap_wr_valid[FR_SEG_LBIST]),
-    .tap_wr_lbist_data(tap_wr_data[FR_SEG_LBIST_WR_W-1:0]),
+    .tap_wr_lbist     (upd_valid[FR_SEG_LBIST]),
+    .tap_wr_lbist_data(upd_data[FR_SEG_LBIST_WR_W-1:0]),
     .seg_lbist_rd     (seg_lbist_rd),
     .lb_pending       (lb_pending),
     .lb_quiet         (lb_quiet),
@@ -306,4 +307,129 @@ bind fr_top fr_lbist_chk u_lbist_chk (
     .out_data         (out_data),
     .out_sop          (out_sop),
     .out_eop          (out_eop)
+);
+
+// Update timing at the unit. FR_UPD_GAP cycles after a pulse, where the first
+// read after an AXI UPDATE response samples the view, the segment shows the
+// update's effect. Whether a start or a field write meets a pending start or a
+// run may be decided in the pulse cycle or the one after, so both are recorded.
+module fr_lbist_upd_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tap_wr_lbist,
+    input logic [113:0] tap_wr_lbist_data,
+    input logic [175:0] seg_lbist_rd
+);
+
+  `include "fr_seg.vh"
+  `include "fr_axi.vh"
+
+  localparam FIELDS_W = FR_LB_EXPECTED_LSB + FR_LB_EXPECTED_W - FR_LB_PATTERNS_LSB;
+
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n && $time != 0) reset_seen <= 1'b1;
+  end
+
+  wire checking = rst_n && reset_seen;
+
+  wire [FIELDS_W-1:0] fields_rd = seg_lbist_rd[FR_LB_PATTERNS_LSB+:FIELDS_W];
+  wire [FIELDS_W-1:0] fields_wr = tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FIELDS_W];
+  wire busy = seg_lbist_rd[FR_LB_BUSY];
+  wire pending = seg_lbist_rd[FR_LB_PENDING];
+  wire done = seg_lbist_rd[FR_LB_DONE];
+  wire refused = seg_lbist_rd[FR_LB_REFUSED];
+  wire aborted = seg_lbist_rd[FR_LB_ABORTED];
+  wire engaged = busy || pending;
+  wire write_abort = tap_wr_lbist_data[FR_LB_ABORT];
+  wire write_start = tap_wr_lbist_data[FR_LB_START] && !write_abort;
+  wire write_zero = (tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FR_LB_PATTERNS_W] == '0) ||
+      (tap_wr_lbist_data[FR_LB_SEED_LSB+:FR_LB_SEED_W] == '0);
+
+  logic [FR_UPD_GAP-1:0] update_age_q;
+  logic start_q;
+  logic abort_q;
+  logic zero_q;
+  logic changes_q;
+  logic [FIELDS_W-1:0] fields_q;
+  logic [FIELDS_W-1:0] old_fields_q;
+  logic [1:0] engaged_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_age_q <= '0;
+      start_q <= 1'b0;
+      abort_q <= 1'b0;
+      zero_q <= 1'b0;
+      changes_q <= 1'b0;
+      fields_q <= '0;
+      old_fields_q <= '0;
+      engaged_seen_q <= '0;
+    end else begin
+      update_age_q <= {update_age_q[FR_UPD_GAP-2:0], tap_wr_lbist};
+      if (tap_wr_lbist) begin
+        start_q <= write_start;
+        abort_q <= write_abort;
+        zero_q <= write_zero;
+        changes_q <= fields_wr != fields_rd;
+        fields_q <= fields_wr;
+        old_fields_q <= fields_rd;
+        engaged_seen_q <= {1'b0, engaged};
+      end else if (update_age_q[0]) begin
+        engaged_seen_q[1] <= engaged;
+      end
+    end
+  end
+
+  wire due = update_age_q[FR_UPD_GAP-1];
+  wire plain_q = !start_q && !abort_q;
+  wire was_idle = !(|engaged_seen_q);
+  wire was_engaged = &engaged_seen_q;
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!checking)
+      tap_wr_lbist |=> !tap_wr_lbist [* FR_UPD_GAP - 1]);
+
+  // An ABORT stores nothing, withdraws a pending start and clears REFUSED.
+  a_abort_in_gap :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && abort_q |-> !pending && !refused && fields_rd == old_fields_q);
+
+  a_start_in_gap :
+  assert property (@(posedge clk) disable iff (!checking) due && start_q |-> pending || busy || refused);
+
+  a_start_refused_on_arrival :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && start_q && (zero_q || was_engaged) |-> refused && fields_rd == old_fields_q);
+
+  a_start_accepted :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && start_q && !zero_q && was_idle |-> fields_rd == fields_q && !done && !aborted &&
+      (pending || busy || refused));
+
+  // A write-back of the values read is ignored. Any other field write is
+  // stored while idle and refused while a start is pending or a run is going.
+  a_plain_in_gap :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && plain_q && !changes_q |-> fields_rd == old_fields_q);
+
+  a_plain_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && plain_q && changes_q && was_idle |-> !refused && fields_rd == fields_q);
+
+  a_plain_engaged :
+  assert property (@(posedge clk) disable iff (!checking)
+      due && plain_q && changes_q && was_engaged |-> refused && fields_rd == old_fields_q);
+
+endmodule
+
+bind fr_lbist fr_lbist_upd_chk u_upd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_wr_lbist     (tap_wr_lbist),
+    .tap_wr_lbist_data(tap_wr_lbist_data),
+    .seg_lbist_rd     (seg_lbist_rd)
 );

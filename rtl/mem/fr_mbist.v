@@ -103,8 +103,8 @@ module fr_mbist (
   localparam [2:0] ST_WAIT = 3'd5;
 
   // Segment updates are taken in two cycles. The first registers the update
-  // and whether it changes a field, the second refuses or applies it. Updates
-  // arrive tens of cycles apart, so nothing meets in between.
+  // and whether it changes a field, the second refuses or applies it. The
+  // update bus keeps pulses FR_UPD_GAP (4) apart, so nothing meets in between.
   reg upd_q;
   reg [FR_SEG_MBIST_WR_W-1:0] upd_data_q;
   reg upd_changed_q;
