@@ -2303,7 +2303,9 @@ view within UPD_GAP cycles of the pulse (PENDING or BUSY set, DONE cleared,
 REFUSED set or cleared, the new field values). So a read whose address
 handshake comes in the cycle of the UPDATE's B handshake or later sees the
 update. For example, an UPDATE that sets MBIST START is answered only once
-MBIST_BUSY reads 1 (or REFUSED, when it was refused).
+MBIST_BUSY reads 1 (or REFUSED, when it was refused). An action that can end
+within UPD_GAP cycles can already read as ended: a fuse PROGRAM with no changed
+repair may show BUSY at 0 again, with FULL and PROG_ERR cleared.
 
 A unit treats an update from AXI exactly as one from the TAP: the same
 deferral, refusals, PENDING and REFUSED bits, and the same rule that an
