@@ -37,4 +37,11 @@ rtl/mem/fr_fuse_seq.v
 rtl/mem/fr_fuse.v
 rtl/tap/fr_tap_segnet.v
 rtl/tap/fr_tap.v
+rtl/axi/fr_axi_in.v
+rtl/axi/fr_axi_out.v
+rtl/axi/fr_axi_upd.v
+rtl/axi/fr_axi_regs.v
+rtl/axi/fr_axi_wr.v
+rtl/axi/fr_axi_rd.v
+rtl/axi/fr_axi.v
 rtl/top/fr_top.v

@@ -14,3 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*lock*"
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*cache*"
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*prot*"
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*qos*"
+// AXI address bits 1:0 are ignored, because every beat is a whole word.
+lint_off -rule UNUSEDSIGNAL -file "*fr_axi_*.v" -match "*axi_awaddr*"
+lint_off -rule UNUSEDSIGNAL -file "*fr_axi_*.v" -match "*axi_araddr*"
+// The write control takes only the UPDATE segment number from the data; the image and PKT_IN take the word.
+lint_off -rule UNUSEDSIGNAL -file "*fr_axi_wr.v" -match "*axi_wdata*"

@@ -15,7 +15,7 @@ ARGS_fr_grp := -G GROUP=1 -G "MEM_LIST=$(MEM_LIST)"
 ARGS_fr_coll := -G ROWS=256 -G ROW_BITS=8 -G COL_BITS=2 -G WIDTH=64 -G PCOL_BITS=7 -G LATENCY=1
 ARGS_fr_wrap := -G NUM_IN=64 -G NUM_OUT=64
 
-UNITS := fr_host fr_node fr_wrap fr_cap fr_lbist fr_tap fr_mbist fr_coll fr_grp fr_bira fr_fuse fr_top
+UNITS := fr_host fr_node fr_wrap fr_cap fr_lbist fr_tap fr_axi fr_mbist fr_coll fr_grp fr_bira fr_fuse fr_top
 
 .PHONY: all summary $(UNITS)
 all: $(UNITS)

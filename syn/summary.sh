@@ -6,7 +6,7 @@ out=${FR_SYN_OUT:-build}
 slack_target=188
 
 # cell targets from the requirements and the architecture budgets
-declare -A cell_target=([fr_node]=1200 [fr_coll]=650 [fr_bira]=6000 [fr_wrap]=640 [fr_lbist]=1500)
+declare -A cell_target=([fr_node]=1200 [fr_coll]=650 [fr_bira]=6000 [fr_wrap]=640 [fr_lbist]=1500 [fr_axi]=4000)
 declare -A cell_note=([fr_node]="per-core slot" [fr_coll]="1,024 x 64, 2R2C" [fr_bira]="group 1" [fr_grp]="group 1" [fr_wrap]="64 in, 64 out")
 
 printf '| %-8s | %-18s | %6s | %6s | %10s | %6s | %12s |\n' unit configuration cells target "slack (ps)" target "borrow (ps)"

@@ -1,0 +1,225 @@
+// AXI write channels. One burst is taken at a time. Its first address decides
+// whether it is a PKT_IN queue burst, a register burst or a burst refused whole,
+// and a refused or cut burst takes and drops its remaining beats. An UPDATE beat
+// waits here until the update bus sends it, and the B response of its burst
+// comes FR_UPD_GAP cycles after that pulse. WREADY is registered, so every
+// readiness below is worked out for the next cycle.
+module fr_axi_wr (
+    clk,
+    port_rst_n,
+    rst_n,
+    axi_en,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    source_active,
+    lbist_busy,
+    pk_cut,
+    in_store,
+    in_push,
+    in_strobe_cut,
+    in_room_next,
+    image_we,
+    upd_req,
+    upd_seg,
+    upd_grant
+);
+
+  `include "fr_pkt.vh"
+  `include "fr_seg.vh"
+  `include "fr_axi.vh"
+
+  parameter AXI_ID_W = 4;
+
+  localparam WORD_ADDR_W = FR_AXI_ADDR_W - 2;
+  localparam IMAGE_BYTES = FR_AXI_IMAGE_WORDS * 4;
+  localparam IMAGE_SEL_W = $clog2(FR_AXI_IMAGE_WORDS);
+  localparam GAP_W = $clog2(FR_UPD_GAP + 1);
+  localparam integer GAP = FR_UPD_GAP;
+  localparam [GAP_W-1:0] GAP_LOAD = GAP[GAP_W-1:0];
+  localparam [WORD_ADDR_W-1:0] WORD_IMAGE = FR_AXI_IMAGE[FR_AXI_ADDR_W-1:2];
+  localparam [WORD_ADDR_W-1:0] WORD_UPDATE = FR_AXI_UPDATE[FR_AXI_ADDR_W-1:2];
+  localparam [WORD_ADDR_W-1:0] WORD_PKT_IN = FR_AXI_PKT_IN[FR_AXI_ADDR_W-1:2];
+  localparam [WORD_ADDR_W:0] WORD_PKT_IN_LAST = {1'b0, FR_AXI_PKT_IN_LAST[FR_AXI_ADDR_W-1:2]};
+  localparam [WORD_ADDR_W-1:0] WORD_PKT_OUT = FR_AXI_PKT_OUT[FR_AXI_ADDR_W-1:2];
+  localparam integer LAST_SEG = FR_NUM_SEGS - 1;
+  localparam [FR_AXI_UPDATE_SEG_W-1:0] SEG_LAST = LAST_SEG[FR_AXI_UPDATE_SEG_W-1:0];
+
+  input wire clk;
+  input wire port_rst_n;
+  input wire rst_n;
+  input wire axi_en;
+
+  // AXI write address, data and response
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [FR_AXI_ADDR_W-1:0] axi_awaddr;
+  input wire [7:0] axi_awlen;
+  input wire [2:0] axi_awsize;
+  input wire [1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+  input wire [FR_WORD_W-1:0] axi_wdata;
+  input wire [3:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+
+  // packet path
+  input wire source_active;
+  input wire lbist_busy;
+  input wire pk_cut;
+  output wire in_store;
+  output wire in_push;
+  output wire in_strobe_cut;
+  input wire in_room_next;
+
+  // image and update bus
+  output wire [IMAGE_BYTES-1:0] image_we;
+  output wire upd_req;
+  output wire [FR_AXI_UPDATE_SEG_W-1:0] upd_seg;
+  input wire upd_grant;
+
+  reg busy_q;
+  reg data_q;
+  reg queue_q;
+  reg drop_q;
+  reg err_q;
+  reg incr_q;
+  reg [WORD_ADDR_W-1:0] word_q;
+  reg [AXI_ID_W-1:0] id_q;
+  reg wready_q;
+  reg bvalid_q;
+  reg [1:0] bresp_q;
+  reg req_q;
+  reg [FR_AXI_UPDATE_SEG_W-1:0] seg_q;
+  reg [GAP_W-1:0] gap_q;
+
+  // handshakes
+  assign axi_awready = port_rst_n && rst_n && !busy_q;
+  wire aw_take = axi_awvalid && axi_awready;
+  wire w_take = axi_wvalid && wready_q;
+  wire b_take = bvalid_q && axi_bready;
+
+  // first address
+  wire [WORD_ADDR_W-1:0] aw_word = axi_awaddr[FR_AXI_ADDR_W-1:2];
+  wire aw_incr = (axi_awburst == FR_AXI_BURST_INCR);
+  wire aw_form_ok = (aw_incr || axi_awburst == FR_AXI_BURST_FIXED) && (axi_awsize == FR_AXI_SIZE_WORD);
+  wire aw_pkt_out = (aw_word >= WORD_PKT_OUT);
+  wire aw_pkt_in = (aw_word >= WORD_PKT_IN) && !aw_pkt_out;
+  wire aw_past_in = aw_incr && ({1'b0, aw_word} + {3'b000, axi_awlen} > WORD_PKT_IN_LAST);
+  wire aw_in_refused = !source_active || lbist_busy || aw_past_in || pk_cut;
+  wire aw_refused = !axi_en || !aw_form_ok || aw_pkt_out || (aw_pkt_in && aw_in_refused);
+
+  // beat decode
+  wire beat_live = w_take && !drop_q && rst_n;
+  wire strobe_full = (axi_wstrb == 4'hF);
+  wire beat_image = (word_q[WORD_ADDR_W-1:IMAGE_SEL_W] == WORD_IMAGE[WORD_ADDR_W-1:IMAGE_SEL_W]);
+  wire beat_update = (word_q == WORD_UPDATE);
+  wire seg_ok = (axi_wdata[FR_AXI_UPDATE_SEG_W-1:0] <= SEG_LAST);
+  wire update_ok = beat_update && strobe_full && seg_ok;
+  wire reg_beat_err = !beat_image && !update_ok;
+  wire queue_beat_err = !strobe_full || pk_cut;
+  wire beat_err = w_take && !drop_q && (queue_q ? queue_beat_err : reg_beat_err);
+
+  // A cut drops the rest of a PKT_IN burst: a grant or a source change from
+  // the head, or a beat with partial strobes.
+  assign in_store = w_take && queue_q && !drop_q;
+  assign in_push = beat_live && queue_q && strobe_full && !pk_cut;
+  assign in_strobe_cut = beat_live && queue_q && !strobe_full;
+  wire queue_cut = data_q && queue_q && !drop_q && (pk_cut || in_strobe_cut);
+
+  wire upd_take = beat_live && !queue_q && update_ok;
+  wire image_take = beat_live && !queue_q && beat_image;
+  wire [IMAGE_BYTES-1:0] image_strobes = {{(IMAGE_BYTES - 4) {1'b0}}, axi_wstrb} << (4 * word_q[IMAGE_SEL_W-1:0]);
+  assign image_we = image_take ? image_strobes : {IMAGE_BYTES{1'b0}};
+
+  // next burst state
+  wire data_next = aw_take || (data_q && !(w_take && axi_wlast));
+  wire queue_next = aw_take ? aw_pkt_in : queue_q;
+  wire drop_next = aw_take ? aw_refused : (drop_q || queue_cut || !rst_n);
+  wire err_next = aw_take ? 1'b0 : (err_q || beat_err || (busy_q && !rst_n));
+
+  // UPDATE waiting for its pulse, then for FR_UPD_GAP cycles
+  wire req_next = rst_n && (upd_take || (req_q && !upd_grant));
+  reg [GAP_W-1:0] gap_next;
+
+  always @(*) begin
+    if (!rst_n) gap_next = {GAP_W{1'b0}};
+    else if (req_q && upd_grant) gap_next = GAP_LOAD;
+    else if (gap_q != {GAP_W{1'b0}}) gap_next = gap_q - 1'b1;
+    else gap_next = gap_q;
+  end
+
+  wire respond = busy_q && !bvalid_q && !data_next && !req_next && (gap_next == {GAP_W{1'b0}});
+  wire wready_next = data_next && (drop_next || (queue_next ? in_room_next : !req_next));
+
+  always @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      busy_q <= 1'b0;
+      data_q <= 1'b0;
+      queue_q <= 1'b0;
+      drop_q <= 1'b0;
+      err_q <= 1'b0;
+      incr_q <= 1'b0;
+      word_q <= {WORD_ADDR_W{1'b0}};
+      id_q <= {AXI_ID_W{1'b0}};
+      wready_q <= 1'b0;
+      bvalid_q <= 1'b0;
+      bresp_q <= FR_AXI_RESP_OKAY;
+      req_q <= 1'b0;
+      seg_q <= {FR_AXI_UPDATE_SEG_W{1'b0}};
+      gap_q <= {GAP_W{1'b0}};
+    end else begin
+      busy_q <= aw_take || (busy_q && !b_take);
+      data_q <= data_next;
+      queue_q <= queue_next;
+      drop_q <= drop_next;
+      err_q <= err_next;
+      wready_q <= wready_next;
+      req_q <= req_next;
+      gap_q <= gap_next;
+
+      if (aw_take) begin
+        incr_q <= aw_incr;
+        word_q <= aw_word;
+        id_q   <= axi_awid;
+      end else if (w_take && incr_q) begin
+        word_q <= word_q + 1'b1;
+      end
+
+      if (upd_take) seg_q <= axi_wdata[FR_AXI_UPDATE_SEG_W-1:0];
+
+      if (respond) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= (err_next || drop_next) ? FR_AXI_RESP_SLVERR : FR_AXI_RESP_OKAY;
+      end else if (b_take) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign axi_wready = wready_q;
+  assign axi_bid = id_q;
+  assign axi_bresp = bresp_q;
+  assign axi_bvalid = bvalid_q;
+  assign upd_req = req_q;
+  assign upd_seg = seg_q;
+
+endmodule
