@@ -12,3 +12,4 @@ rtl/chk/fr_fuse_chk.sv
 rtl/chk/fr_cover_chk.sv
 rtl/chk/fr_wrap_chk.sv
 rtl/chk/fr_lbist_chk.sv
+rtl/chk/fr_axi_chk.sv

@@ -40,12 +40,9 @@ module fr_axi_out (
   reg [PTR_W-1:0] read_ptr_q;
   reg [FR_AXI_RET_W-1:0] free_q;
 
-  // The head's credit keeps a returned word from finding the queue full. The
-  // write is still held back when it does, so the pointers and the free count
-  // stay consistent, and the checker reports it.
-  wire full = (free_q == {FR_AXI_RET_W{1'b0}});
-  wire offered = keep && ret_valid;
-  wire write = offered && !full;
+  // The head's credit keeps a returned word from finding the queue full, and
+  // the checker asserts it.
+  wire write = keep && ret_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +68,7 @@ module fr_axi_out (
 
       fr_cg u_entry_cg (
           .clk        (clk),
-          .enable     (offered && !full && (write_ptr_q == k)),
+          .enable     (write && (write_ptr_q == k)),
           .test_enable(1'b0),
           .gclk       (entry_clk)
       );

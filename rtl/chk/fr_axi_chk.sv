@@ -1,0 +1,369 @@
+// Bound checks of the AXI port, the packet queues and the update bus
+module fr_axi_chk #(
+    parameter int AXI_ID_W  = 4,
+    parameter int RET_DEPTH = 32
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                port_rst_n,
+    input logic [AXI_ID_W-1:0] axi_awid,
+    input logic [         7:0] axi_awlen,
+    input logic                axi_awvalid,
+    input logic                axi_awready,
+    input logic                axi_wlast,
+    input logic                axi_wvalid,
+    input logic                axi_wready,
+    input logic [AXI_ID_W-1:0] axi_bid,
+    input logic [         1:0] axi_bresp,
+    input logic                axi_bvalid,
+    input logic                axi_bready,
+    input logic [AXI_ID_W-1:0] axi_arid,
+    input logic [         7:0] axi_arlen,
+    input logic                axi_arvalid,
+    input logic                axi_arready,
+    input logic [AXI_ID_W-1:0] axi_rid,
+    input logic [        31:0] axi_rdata,
+    input logic [         1:0] axi_rresp,
+    input logic                axi_rlast,
+    input logic                axi_rvalid,
+    input logic                axi_rready,
+    input logic [         6:0] tap_wr_valid,
+    input logic [         6:0] upd_valid,
+    input logic [       113:0] upd_data,
+    input logic                pk_in_valid,
+    input logic                pk_in_ready,
+    input logic [        31:0] pk_in_data,
+    input logic                pk_cut,
+    input logic                pk_keep,
+    input logic                pk_ret_valid,
+    input logic [         8:0] pk_out_free,
+    input logic                source_active,
+    input logic                lbist_busy,
+    input logic                in_strobe_cut,
+    input logic [         2:0] in_count,
+    input logic                slot_valid,
+    input logic                gap_free,
+    input logic                upd_req,
+    input logic                wr_data,
+    input logic                wr_queue,
+    input logic                wr_drop,
+    input logic [         2:0] wr_gap,
+    input logic                rd_fetch,
+    input logic                rd_queue,
+    input logic                out_pop,
+    input logic                out_empty
+);
+
+  `include "fr_axi.vh"
+
+  // Checks start after the first clock edge in reset of their side, because
+  // the state before it is random in simulation. An edge at time zero comes
+  // from initial values settling and does not count.
+  logic port_reset_seen;
+  logic core_reset_seen;
+
+  initial begin
+    port_reset_seen = 1'b0;
+    core_reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!port_rst_n && $time != 0) port_reset_seen <= 1'b1;
+    if (!rst_n && $time != 0) core_reset_seen <= 1'b1;
+  end
+
+  wire                 port_checking = port_rst_n && port_reset_seen;
+  wire                 core_checking = rst_n && core_reset_seen;
+
+  wire                 aw_take = axi_awvalid && axi_awready;
+  wire                 w_take = axi_wvalid && axi_wready;
+  wire                 b_take = axi_bvalid && axi_bready;
+  wire                 ar_take = axi_arvalid && axi_arready;
+  wire                 r_take = axi_rvalid && axi_rready;
+
+  // bursts seen at the port
+  logic                wr_open_q;
+  logic                wr_last_q;
+  logic [         8:0] wr_beats_q;
+  logic [         7:0] wr_len_q;
+  logic [AXI_ID_W-1:0] wr_id_q;
+  logic                rd_open_q;
+  logic [         8:0] rd_beats_q;
+  logic [         7:0] rd_len_q;
+  logic [AXI_ID_W-1:0] rd_id_q;
+
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      wr_open_q  <= 1'b0;
+      wr_last_q  <= 1'b0;
+      wr_beats_q <= '0;
+      wr_len_q   <= '0;
+      wr_id_q    <= '0;
+      rd_open_q  <= 1'b0;
+      rd_beats_q <= '0;
+      rd_len_q   <= '0;
+      rd_id_q    <= '0;
+    end else begin
+      if (aw_take) begin
+        wr_open_q  <= 1'b1;
+        wr_last_q  <= 1'b0;
+        wr_beats_q <= '0;
+        wr_len_q   <= axi_awlen;
+        wr_id_q    <= axi_awid;
+      end else begin
+        if (w_take) wr_beats_q <= wr_beats_q + 1'b1;
+        if (w_take && axi_wlast) wr_last_q <= 1'b1;
+        if (b_take) wr_open_q <= 1'b0;
+      end
+
+      if (ar_take) begin
+        rd_open_q  <= 1'b1;
+        rd_beats_q <= '0;
+        rd_len_q   <= axi_arlen;
+        rd_id_q    <= axi_arid;
+      end else begin
+        if (r_take) rd_beats_q <= rd_beats_q + 1'b1;
+        if (r_take && axi_rlast) rd_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // VALID held with its payload until READY
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid && !axi_bready |=> axi_bvalid && $stable(
+      axi_bid
+  ) && $stable(
+      axi_bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_rvalid && !axi_rready |=>
+      axi_rvalid && $stable(
+      axi_rid
+  ) && $stable(
+      axi_rdata
+  ) && $stable(
+      axi_rresp
+  ) && $stable(
+      axi_rlast
+  ));
+
+  // one burst each way, one B after the last W beat
+  a_aw_one_burst :
+  assert property (@(posedge clk) disable iff (!port_checking) aw_take |-> !wr_open_q);
+
+  a_ar_one_burst :
+  assert property (@(posedge clk) disable iff (!port_checking) ar_take |-> !rd_open_q);
+
+  a_w_in_burst :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_wready |-> wr_open_q && !wr_last_q);
+
+  a_b_after_last :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid |-> wr_open_q && wr_last_q);
+
+  a_bid :
+  assert property (@(posedge clk) disable iff (!port_checking) axi_bvalid |-> axi_bid == wr_id_q);
+
+  a_bresp :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid |-> axi_bresp inside {FR_AXI_RESP_OKAY, FR_AXI_RESP_SLVERR});
+
+  // the master's own WLAST, so that a testbench error shows here
+  a_master_wlast :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      w_take |-> axi_wlast == (wr_beats_q == {1'b0, wr_len_q}));
+
+  // RLAST on the last beat, RID of the burst
+  a_r_in_burst :
+  assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid |-> rd_open_q);
+
+  a_rlast :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_rvalid |-> axi_rlast == (rd_beats_q == {1'b0, rd_len_q}));
+
+  a_rid :
+  assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid |-> axi_rid == rd_id_q);
+
+  a_rresp :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_rvalid |-> axi_rresp inside {FR_AXI_RESP_OKAY, FR_AXI_RESP_SLVERR});
+
+  a_rdata_zero_on_error :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_rvalid && axi_rresp == FR_AXI_RESP_SLVERR |-> axi_rdata == '0);
+
+  // Nothing moves while the port is in reset, and no address is taken while
+  // rst_n is low. These run through the reset, so they wait only for the
+  // first one.
+  a_port_reset_quiet :
+  assert property (@(posedge clk) disable iff (!port_reset_seen)
+      !port_rst_n |-> !axi_awready && !axi_wready && !axi_bvalid && !axi_arready && !axi_rvalid);
+
+  a_no_address_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen || !core_reset_seen)
+      !rst_n |-> !aw_take && !ar_take);
+
+  // PKT_IN towards the head
+  wire in_flush = pk_cut || in_strobe_cut;
+
+  a_in_count :
+  assert property (@(posedge clk) disable iff (!core_checking) in_count <= FR_AXI_IN_DEPTH);
+
+  a_in_valid :
+  assert property (@(posedge clk) disable iff (!core_checking) pk_in_valid == (in_count != 0));
+
+  a_in_head_held :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      pk_in_valid && !pk_in_ready && !in_flush |=> pk_in_valid && $stable(
+      pk_in_data
+  ));
+
+  // A cut comes with the change that closes PKT_IN: SOURCE leaves AXI or a run
+  // is granted, seen in the next cycle at the latest.
+  a_cut_closes_pkt_in :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      pk_cut |=> !source_active || lbist_busy);
+
+  // PKT_OUT
+  a_out_not_full_on_write :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      pk_keep && pk_ret_valid |-> pk_out_free != 0);
+
+  a_out_free_range :
+  assert property (@(posedge clk) disable iff (!core_checking) int'(pk_out_free) <= RET_DEPTH);
+
+  a_out_pop_held :
+  assert property (@(posedge clk) disable iff (!core_checking) out_pop |-> !out_empty);
+
+  // update bus: one-hot pulses, FR_UPD_GAP apart, data held between them
+  int unsigned since_pulse_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_pulse_q <= FR_UPD_GAP;
+    else if (|upd_valid) since_pulse_q <= 1;
+    else if (since_pulse_q < FR_UPD_GAP) since_pulse_q <= since_pulse_q + 1;
+  end
+
+  a_upd_onehot :
+  assert property (@(posedge clk) disable iff (!core_checking) $onehot0(upd_valid));
+
+  a_upd_gap :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      |upd_valid |-> since_pulse_q >= FR_UPD_GAP);
+
+  a_upd_data_held :
+  assert property (@(posedge clk) disable iff (!core_checking) !(|upd_valid) && $past(
+      core_checking
+  ) |-> $stable(
+      upd_data
+  ));
+
+  // The slot relies on the crossing's pace: no TAP update comes while one waits.
+  a_slot_no_overrun :
+  assert property (@(posedge clk) disable iff (!core_checking) |tap_wr_valid |-> !slot_valid);
+
+  // cover points
+  cov_update_response :
+  cover property (@(posedge clk) disable iff (!port_checking) axi_bvalid && !$past(
+      axi_bvalid
+  ) && $past(
+      wr_gap
+  ) == 1);
+
+  cov_tap_into_slot :
+  cover property (@(posedge clk) disable iff (!core_checking) |tap_wr_valid && !gap_free);
+
+  cov_tap_and_update_tie :
+  cover property (@(posedge clk) disable iff (!core_checking)
+      |tap_wr_valid && upd_req && gap_free && !slot_valid);
+
+  cov_slot_ahead_of_update :
+  cover property (@(posedge clk) disable iff (!core_checking) slot_valid && upd_req && gap_free);
+
+  cov_cut_in_burst :
+  cover property (@(posedge clk) disable iff (!core_checking)
+      pk_cut && wr_data && wr_queue && !wr_drop);
+
+  cov_strobe_cut :
+  cover property (@(posedge clk) disable iff (!core_checking) in_strobe_cut);
+
+  cov_in_full_stall :
+  cover property (@(posedge clk) disable iff (!core_checking)
+      axi_wvalid && !axi_wready && wr_data && wr_queue && in_count == FR_AXI_IN_DEPTH);
+
+  cov_out_full :
+  cover property (@(posedge clk) disable iff (!core_checking) pk_out_free == 0);
+
+  cov_out_empty_read :
+  cover property (@(posedge clk) disable iff (!core_checking) rd_fetch && rd_queue && out_empty);
+
+  cov_write_refused :
+  cover property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid && axi_bresp == FR_AXI_RESP_SLVERR);
+
+  cov_core_reset_in_write :
+  cover property (@(posedge clk) disable iff (!port_checking) !rst_n && wr_data);
+
+  cov_core_reset_in_read :
+  cover property (@(posedge clk) disable iff (!port_checking) !rst_n && rd_fetch);
+
+endmodule
+
+bind fr_axi fr_axi_chk #(
+    .AXI_ID_W (AXI_ID_W),
+    .RET_DEPTH(RET_DEPTH)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_rst_n   (port_rst_n),
+    .axi_awid     (axi_awid),
+    .axi_awlen    (axi_awlen),
+    .axi_awvalid  (axi_awvalid),
+    .axi_awready  (axi_awready),
+    .axi_wlast    (axi_wlast),
+    .axi_wvalid   (axi_wvalid),
+    .axi_wready   (axi_wready),
+    .axi_bid      (axi_bid),
+    .axi_bresp    (axi_bresp),
+    .axi_bvalid   (axi_bvalid),
+    .axi_bready   (axi_bready),
+    .axi_arid     (axi_arid),
+    .axi_arlen    (axi_arlen),
+    .axi_arvalid  (axi_arvalid),
+    .axi_arready  (axi_arready),
+    .axi_rid      (axi_rid),
+    .axi_rdata    (axi_rdata),
+    .axi_rresp    (axi_rresp),
+    .axi_rlast    (axi_rlast),
+    .axi_rvalid   (axi_rvalid),
+    .axi_rready   (axi_rready),
+    .tap_wr_valid (tap_wr_valid),
+    .upd_valid    (upd_valid),
+    .upd_data     (upd_data),
+    .pk_in_valid  (pk_in_valid),
+    .pk_in_ready  (pk_in_ready),
+    .pk_in_data   (pk_in_data),
+    .pk_cut       (pk_cut),
+    .pk_keep      (pk_keep),
+    .pk_ret_valid (pk_ret_valid),
+    .pk_out_free  (pk_out_free),
+    .source_active(source_active),
+    .lbist_busy   (lbist_busy),
+    .in_strobe_cut(in_strobe_cut),
+    .in_count     (in_held),
+    .slot_valid   (u_upd.slot_valid_q),
+    .gap_free     (u_upd.gap_free),
+    .upd_req      (upd_req),
+    .wr_data      (u_wr.data_q),
+    .wr_queue     (u_wr.queue_q),
+    .wr_drop      (u_wr.drop_q),
+    .wr_gap       (u_wr.gap_q),
+    .rd_fetch     (u_rd.fetch_q),
+    .rd_queue     (u_rd.queue_q),
+    .out_pop      (out_pop),
+    .out_empty    (out_empty)
+);
