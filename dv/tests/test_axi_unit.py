@@ -7,7 +7,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
-from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster, AxiResp
+from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster
 
 import fr_runner
 
@@ -61,10 +61,6 @@ def words_to_bytes(words):
     return b"".join(w.to_bytes(4, "little") for w in words)
 
 
-def bytes_to_words(data):
-    return [int.from_bytes(data[i:i + 4], "little") for i in range(0, len(data), 4)]
-
-
 def status_word(in_held, out_held, source, keep, pending, lbist_busy, credit_wait):
     return ((IN_DEPTH - in_held) | out_held << 8 | source << 24 | keep << 25 | pending << 26 |
             lbist_busy << 27 | credit_wait << 28)
@@ -77,10 +73,9 @@ class Env:
     one the next rising edge takes, so both describe cycle k.
     """
 
-    def __init__(self, dut, rng, ret_depth):
+    def __init__(self, dut, rng):
         self.dut = dut
         self.rng = rng
-        self.ret_depth = ret_depth
         self.cycle = 0
         self.hooks = []
 
@@ -286,13 +281,13 @@ class Port:
         assert resp == expect, f"UPDATE {seg}: response {resp}"
 
 
-async def start(dut, seed=1, ret_depth=32):
+async def start(dut, seed=1):
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     dut.rst_n.value = 0
     dut.axi_rst_n.value = 0
     dut.axi_en.value = 1
-    env = Env(dut, rng, ret_depth)
+    env = Env(dut, rng)
     port = Port(dut, env)
     cocotb.start_soon(env.run())
     await env.cycles(4)

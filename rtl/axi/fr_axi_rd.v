@@ -79,7 +79,7 @@ module fr_axi_rd (
   reg [1:0] rresp_q;
   reg rlast_q;
 
-  // handshakes
+  // handshakes, with rst_n read as a level as on the write side
   assign axi_arready = port_rst_n && rst_n && !busy_q;
   wire ar_take = axi_arvalid && axi_arready;
   wire r_take = rvalid_q && axi_rready;

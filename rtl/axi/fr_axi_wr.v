@@ -111,7 +111,9 @@ module fr_axi_wr (
   reg [FR_AXI_UPDATE_SEG_W-1:0] seg_q;
   reg [GAP_W-1:0] gap_q;
 
-  // handshakes
+  // The port's own state stays out of rst_n, which is read here as a level.
+  // While it is low no address is taken, and a burst in flight takes and drops
+  // its remaining beats, so the master still gets its response.
   assign axi_awready = port_rst_n && rst_n && !busy_q;
   wire aw_take = axi_awvalid && axi_awready;
   wire w_take = axi_wvalid && wready_q;
