@@ -11,7 +11,7 @@ NUM_CORES ?= 2
 # The whole fr_top is far past what one layout run handles in reasonable time
 # and memory, so the layout goes unit by unit, each in its make synth
 # configuration. fr_node carries its fr_dcmp and fr_cmpt.
-UNITS := fr_coll fr_grp fr_cap fr_lbist fr_node fr_wrap fr_mbist fr_fuse fr_tap fr_host fr_bira
+UNITS := fr_coll fr_grp fr_cap fr_lbist fr_node fr_wrap fr_mbist fr_fuse fr_tap fr_host fr_bira fr_axi
 
 # The flow's makefile finds some of a step's outputs only once the step has run, so it runs
 # serially even when make pnr is given -j; NUM_CORES sets its threads.
