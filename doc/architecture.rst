@@ -28,7 +28,8 @@ Block diagram
         |   |         |   |               |   |
       core 0 chains  core 1 ...         core N-1
 
-   tck --> fr_tap (TAP, segment network) == fr_hs ==> clk-side registers
+   tck --> fr_tap (TAP, segment network) == fr_hs ==> fr_axi ==> clk-side registers
+   AXI4 --> fr_axi: registers, update bus, PKT_IN to the head, PKT_OUT from the tail
    fr_mbist ==> fr_coll (one per memory) ==> fr_grp x 4 ==> fr_bira x 4
    fr_fuse: repair image, OTP program/sense, reload, repair chain
    fr_top: all of the above, status aggregation, build options
@@ -65,6 +66,10 @@ Units
    * - ``fr_tap``
      - IEEE 1149.1 TAP and the segment network, crossing to ``clk`` through
        ``fr_hs``.
+   * - ``fr_axi``
+     - AXI4 subordinate for in-field access: register map, write image, the
+       update bus that merges TAP updates and UPDATE writes, PKT_IN and
+       PKT_OUT queues.
    * - ``fr_mbist``
      - March sequencer with a 16-instruction store and a 144-bit background.
    * - ``fr_coll``
@@ -469,6 +474,91 @@ The TAP grows by the 176-bit segment register, its 114 queued write bits, 176
 more snapshot bits on each side of the crossing and 52 more update bits on
 each side. The host grows by its source mux and the compare flag of the
 CONFIG check.
+
+AXI access
+----------
+
+In-field software reaches the block through ``fr_axi``, an AXI4 subordinate
+on ``clk``. It gives memory-mapped access to every segment, a PKT_IN queue
+that stands in for the pads at the head, and a PKT_OUT queue that keeps the
+returned words for software. With logic BIST this makes a complete test with
+no tester and no TCK. Nothing in the nodes, decompressors, compactors,
+capture sequencer or memory units changes, and the per-core slot does not
+grow.
+
+::
+
+   AXI4 (clk) --> fr_axi: port, register decode, write image, PKT_IN, PKT_OUT
+                    |  update bus (TAP updates merged)          ^ returned words
+   tck --> fr_tap == fr_hs ==> fr_axi --> every unit's update decode    |
+   pads in --+                                                         |
+             +--> fr_host_in (SOURCE mux) --> head --> ring --> tail --+--> pads out
+   PKT_IN ---+                        ^ credit while KEEP
+
+We put the source mux in front of the head's input register and framing, so
+PKT_IN words are hunted, checked, paced and stopped at packet boundaries for
+updates exactly like pad words, and a source change at the quiet point finds
+the input buffer empty. ``fr_axi`` owns the update bus because it is the only
+place where TAP updates and UPDATE writes meet. The bus is registered and its
+pulses are at least UPD_GAP (4) cycles apart, so a unit may keep decoding one
+update for a few cycles. We checked every unit against that: all of them show
+an update in their read view by the third cycle after its pulse, and their
+checkers assert it. The UPDATE response waits UPD_GAP cycles after the pulse
+(design review A2).
+
+The credit at the head is what keeps PKT_OUT from overflowing, because the
+ring cannot stall. The head counts the ring words it has sent and not yet seen
+at the tail and adds the words that the tail holds (its output word, skid word
+and a part-packed word), the word it may send next and a margin for the
+one-cycle view of the free count, and sends only while ``pk_out_free`` covers
+them. The bound rests on one inequality, which ``fr_host_chk`` asserts for
+every packet: no packet returns more words on the pads than it took on the
+ring. Repacking (several ring words pack into one pad word) and the CONFIG
+geometry words only add ring words, and the one case in which a ring word
+gives two pad words, a trailer behind a part-packed word, follows a ring word
+that gave none.
+
+.. list-table:: Interface of ``fr_axi``
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``tap_wr_valid[6:0]``, ``tap_wr_data[113:0]``
+     - ``fr_tap``, ``fr_axi``
+     - a TAP update, one cycle; the crossing holds the data until its next
+       update
+   * - ``upd_valid[6:0]``, ``upd_data[113:0]``
+     - ``fr_axi``, every unit
+     - the merged update bus, one registered one-cycle pulse per update, data
+       held to the next pulse, pulses at least UPD_GAP apart (connected to the
+       units' ``tap_wr_*`` ports)
+   * - ``seg_*_rd``
+     - every unit, ``fr_axi`` and ``fr_tap``
+     - segment read views, read by the port in the cycle of a read
+   * - ``pk_in_valid``, ``pk_in_data[31:0]``
+     - ``fr_axi``, ``fr_host``
+     - head of the PKT_IN queue
+   * - ``pk_in_ready``
+     - ``fr_host``, ``fr_axi``
+     - the head's input takes the word (a flop, low unless SOURCE is 1)
+   * - ``pk_cut``
+     - ``fr_host``, ``fr_axi``
+     - one-cycle pulse a cycle after a quiet point that grants a run or moves
+       SOURCE from 1 to 0; empties PKT_IN and cuts the burst
+   * - ``pk_keep``
+     - ``fr_host``, ``fr_axi``
+     - SOURCE and KEEP in effect and no run active; every word on ``out_valid``
+       goes to PKT_OUT
+   * - ``pk_out_free[8:0]``
+     - ``fr_axi``, ``fr_host``
+     - free PKT_OUT words, from a flop
+
+``axi_rst_n`` and ``axi_en`` are asynchronous at the top and enter ``fr_axi``
+through ``fr_rst_sync`` and ``fr_sync2``. The port's handshake state resets
+with ``axi_rst_n`` and reads ``rst_n`` only as a level, to refuse new
+addresses and to finish a burst with SLVERR, so a reset of either side alone
+never leaves the master without a response (design review A4).
 
 Memory test and repair
 ----------------------
