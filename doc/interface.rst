@@ -2181,9 +2181,10 @@ each other. Inside a burst it moves one beat per cycle while the master is
 ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
 beat, and BRESP and RRESP are OKAY or SLVERR (EXOKAY is never given).
 
-* INCR and FIXED bursts of 1 to 256 beats are supported. A WRAP burst, or a
-  burst whose AxSIZE is not 4 bytes, completes with SLVERR on every beat and
-  has no effect.
+* INCR bursts of 1 to 256 beats and FIXED bursts of 1 to 16 beats are
+  supported, as AXI4 allows. A WRAP burst, a burst of the reserved burst type,
+  or a burst whose AxSIZE is not 4 bytes completes with SLVERR on every beat
+  and has no effect.
 * An exclusive access (AxLOCK set) is done as a normal one and answered OKAY,
   which tells the master that exclusive access is not supported.
 * AxCACHE, AxPROT and AxQOS are ignored, and address bits 1:0 are ignored, so
@@ -2225,8 +2226,8 @@ beat, and BRESP and RRESP are OKAY or SLVERR (EXOKAY is never given).
    * - ``0x020``
      - UPDATE
      - write
-     - a segment number 0 to 6 in bits 2:0, other bits zero, sends the image's
-       low bits to that segment as one update
+     - a segment number 0 to 6 in bits 2:0 (bits 31:3 are ignored), sends the
+       image's low bits to that segment as one update
    * - ``0x100 + 0x20 s + 4i``
      - segment ``s`` view, word ``i``
      - read
