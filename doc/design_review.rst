@@ -764,3 +764,84 @@ requirements and the whole plan and worked cases through its section.
      - The head takes the header check and the CRC-16 of generated packets as
        good, so ``fr_lbist`` builds no CRC.
      - ``make synth`` of ``fr_lbist``
+
+AXI access review
+-----------------
+
+AXI access was reviewed the same way, by a reviewer who read the requirements
+and the whole plan and worked cases through its section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A 256-beat PKT_IN burst finishes a PATTERN with its first 100 beats and
+       a SOURCE change to the pads takes effect at that boundary. Sixteen
+       beats wait in the queue, the rest are refused and the burst gets one
+       SLVERR. Software cannot tell what was used, so a resend applies a
+       committed PATTERN twice behind 16 stale words, and no resend loses 156
+       words.
+     - high
+     - A PKT_IN burst is checked whole at its address handshake. A cut inside
+       an accepted burst (a logic BIST grant, SOURCE leaving the queue, a
+       beat with partial strobes) empties the queue and drops the rest of the
+       burst with SLVERR, and IN_TAKEN counts the words the head took, so
+       software resends from exactly there.
+     - ``test_axi_packets``: ``test_cut_lbist``, ``test_cut_lbist_tap``,
+       ``test_cut_strobe``, ``test_source_to_pads``, with the resend from
+       IN_TAKEN and the returns compared with the model; ``test_axi_unit``:
+       ``test_pkt_in_cut``
+   * - A2
+     - Software writes MBIST START by UPDATE and the write response comes a
+       cycle after the pulse. The next read lands before the unit has decoded
+       the update and shows the old DONE and no FAIL, so a retest that never
+       ran reads as passed.
+     - high
+     - The UPDATE response comes UPD_GAP cycles after the pulse, and every
+       unit shows an update's effect within UPD_GAP cycles of its pulse.
+     - ``test_axi_updates``: ``test_read_in_response_cycle`` (every segment,
+       the read's address handshake in the cycle of the B handshake) and
+       ``test_back_to_back_updates``; ``test_upd_units``; the update-timing
+       assertions of ``fr_mbist_chk``, ``fr_fuse_chk``, ``fr_cap_chk``,
+       ``fr_lbist_chk`` and ``fr_cover_chk``
+   * - A3
+     - The tester writes SOURCE = 1 and then polls with a read-back scan that
+       captured SOURCE = 0. The switch applies during the scan, the
+       write-back is now a change, it switches the source back, and
+       software's words are discarded.
+     - medium
+     - SOURCE and KEEP are shadow fields like the capture settings: they read
+       the last value written and a write-back of it is ignored. The values
+       in effect are in read-only host bits and in STATUS.
+     - ``test_axi_updates``: ``test_host_readback_while_source_pending`` (a
+       TAP read-back scan and an AXI read-modify-write while the change is
+       pending)
+   * - A4
+     - ``rst_n`` alone while a DMA burst waits on WREADY. The burst never gets
+       a response, and the master matches the next response on that ID to the
+       old burst, so the bus hangs.
+     - medium
+     - The port's handshake state is on its own ``axi_rst_n``. While ``rst_n``
+       is low no address is accepted and a burst in flight finishes with
+       SLVERR before the readies go low.
+     - ``test_axi_access``: ``test_rst_mid_burst`` (read, write and UPDATE
+       bursts, then an access on the same ID), ``test_axi_rst``,
+       ``test_first_access_after_rst``; ``fr_axi_chk``
+   * - A5
+     - KEEP on, software writes CONFIG and MASK, then START, and polls before
+       it reads PKT_OUT. PKT_OUT fills, the credit stops the head in the
+       middle of the MASK, and START (and any host or capture update) stays
+       PENDING for ever.
+     - medium
+     - A software rule in the specification: with KEEP on, read PKT_OUT until
+       every packet sent has returned before waiting on any PENDING or DONE.
+       CREDIT_WAIT shows that the credit holds the head.
+     - ``test_axi_packets``: ``test_keep_start`` (CREDIT_WAIT seen, PENDING
+       held, the run granted once PKT_OUT is read and its signature from the
+       model)
