@@ -169,9 +169,9 @@ class AxiBench:
         self.timeout = timeout
         dut.axi_rst_n.setimmediatevalue(0)
         dut.axi_en.setimmediatevalue(0)
-        self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
         # the master and its channels log every burst and reset edge at INFO
         logging.getLogger(f"cocotb.{dut._name}.axi").setLevel(logging.WARNING)
+        self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
         for name in ("axi_awlock", "axi_awcache", "axi_awprot", "axi_awqos", "axi_arlock", "axi_arcache",
                      "axi_arprot", "axi_arqos"):
             getattr(dut, name).setimmediatevalue(0)
