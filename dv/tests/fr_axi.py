@@ -186,6 +186,7 @@ class AxiBench:
         self.violations = []
         self.epoch = 0
         self.in_reset = True
+        self.release_cycle = None
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._reset_watch())
 
@@ -200,6 +201,7 @@ class AxiBench:
         for _ in range(cycles):
             await FallingEdge(self.clk)
         self.dut.axi_rst_n.value = 1
+        self.release_cycle = self.cycle
         self.in_reset = False
         if enable:
             await self.set_enable(1)
@@ -221,6 +223,7 @@ class AxiBench:
     async def release_axi_reset(self):
         await FallingEdge(self.clk)
         self.dut.axi_rst_n.value = 1
+        self.release_cycle = self.cycle
         self.in_reset = False
 
     async def axi_reset(self, cycles=4):

@@ -414,7 +414,7 @@ async def test_registers(dut):
 
     # a read burst over ID to IMAGE 3 fails at 0x00C only, and FIXED reads repeat one register
     record = await axi.read(am.ID, 8, arid=9)
-    live = {"STATUS": (await axi.status()).raw}
+    live = {"STATUS": (await axi.status()).raw, "IN_TAKEN": await axi.in_taken()}
     want = model.read_burst(am.ID, 8, live=lambda name, offset: live[name])
     seen = list(zip(record.words, record.resps))
     if seen != want:
@@ -924,11 +924,16 @@ async def test_axi_rst(dut):
     accepted = len(record.w_cycles)
     if seen or not record.lost or record.resp is not None:
         problems.append(f"PKT_IN under axi_rst_n: outputs high {seen}, response {record.resp}")
-    await axi.cycles(8)
-    first = await axi.read(am.IN_TAKEN, arid=2)
-    taken = (first.words[0] - base) % 65536
+    # the first access, offered as soon as axi_rst_n has risen
+    first = await axi.read(am.ID, arid=2)
+    if first.resps != [am.OKAY] or first.words != [am.IDCODE]:
+        problems.append(f"first read after axi_rst_n: {first.words} {first.resps}")
+    dut._log.info(f"first address after axi_rst_n taken {first.address_cycle + 1 - axi.release_cycle} edges after "
+                  f"its release")
+    await axi.cycles(16)
+    taken = (await axi.in_taken() - base) % 65536
     status = await axi.status()
-    if first.resps != [am.OKAY] or taken != accepted or status.in_free != am.IN_DEPTH:
+    if taken != accepted or status.in_free != am.IN_DEPTH:
         problems.append(f"after axi_rst_n: IN_TAKEN grew {taken}, {accepted} beats taken, IN_FREE {status.in_free}")
     bench.scan.expected += bench.scan.model.feed(words)
     rest = await axi.pkt_in(words[taken:], awid=2)
