@@ -6,6 +6,7 @@ from dataclasses import dataclass, field as dataclass_field
 from pathlib import Path
 
 import cocotb
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, First, Lock, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
@@ -167,14 +168,14 @@ class AxiBench:
         self.dut = dut
         self.clk = dut.clk
         self.timeout = timeout
-        dut.axi_rst_n.setimmediatevalue(0)
-        dut.axi_en.setimmediatevalue(0)
+        dut.axi_rst_n.value = Immediate(0)
+        dut.axi_en.value = Immediate(0)
         # the master and its channels log every burst and reset edge at INFO
         logging.getLogger(f"cocotb.{dut._name}.axi").setLevel(logging.WARNING)
         self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
         for name in ("axi_awlock", "axi_awcache", "axi_awprot", "axi_awqos", "axi_arlock", "axi_arcache",
                      "axi_arprot", "axi_arqos"):
-            getattr(dut, name).setimmediatevalue(0)
+            getattr(dut, name).value = Immediate(0)
         self.write_if = self.master.write_if
         self.read_if = self.master.read_if
         self._write_lock = Lock()
@@ -446,7 +447,9 @@ class AxiBench:
             if probability:
                 channel.set_pause_generator(pauses(probability))
             else:
+                # the generator's last draw stays in force until pause is cleared
                 channel.clear_pause_generator()
+                channel.pause = False
 
     # registers
 

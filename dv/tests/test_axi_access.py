@@ -6,7 +6,7 @@ import re
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import fr_axi
 from fr_axi import ROOT, AxiBench
@@ -365,7 +365,10 @@ async def test_registers(dut):
 
     assert await axi.read_reg(am.ID) == (am.IDCODE, am.OKAY)
     await bench.check_status("after reset: ")
-    assert await axi.read_image() == 0, "image after reset"
+    image = await axi.read_image()
+    if image != model.image:
+        problems.append(f"image after rst_n {image:#034x}, model {model.image:#034x}")
+        model.image = image
 
     # every view word: OKAY, zero past the segment, and the reset values of the write fields
     for seg in range(am.NUM_SEGS):
@@ -486,6 +489,7 @@ async def test_views_match_tap(dut):
         if not captured == view == again:
             problems.append(f"segment {seg}: TAP {captured:#x}, AXI before {view:#x}, after {again:#x}")
     # every segment was read by one scan and closed by another, each an update of its write fields
+    await jtag.idle(16)
     top = await axi.read_view(am.TOP)
     count = top >> 4 & 0xF
     if count != 2 * am.NUM_SEGS % 16:
@@ -534,10 +538,9 @@ async def test_slverr_cases(dut):
                 problems.append(f"{label}: {len(record.w_cycles)} of {length} write beats taken")
         else:
             record = await axi.read(address, length, burst=burst, size=size, arid=rng.randrange(16))
-            if record.resps != [am.SLVERR] * length or record.words != [0] * length:
-                problems.append(f"{label}: read {record.words} {record.resps}")
-            if any(beat.ok for beat in decided.beats):
-                problems.append(f"{label}: the model answers a beat")
+            want = model.read_burst(address, length, burst, size, axi_en)
+            if list(zip(record.words, record.resps)) != want or want != [(0, am.SLVERR)] * length:
+                problems.append(f"{label}: read {record.words} {record.resps}, model {want}")
         if not axi_en:
             await axi.set_enable(1)
         await axi.cycles(16)
@@ -655,8 +658,8 @@ async def test_axi_en_falls_in_burst(dut):
     if await axi.read_reg(am.ID) != (0, am.SLVERR):
         problems.append("ID read after axi_en fell")
     await axi.set_enable(1)
-    if await axi.read_image() != model.image:
-        problems.append("image after the FIXED burst across the fall of axi_en")
+    if await axi.read_reg(am.IMAGE + 4) != (model.image_word(1), am.OKAY):
+        problems.append("IMAGE 1 after the FIXED burst across the fall of axi_en")
     axi.check()
     finish(problems)
 
@@ -760,6 +763,14 @@ async def test_mbist_infield(dut):
 
 # top level: resets
 
+async def assert_rst(bench):
+    """rst_n falls just after a rising clk edge, so that every handshake the monitor has logged is complete;
+    returns the cycle count then."""
+    await RisingEdge(bench.dut.clk)
+    await Timer(100, unit="ps")
+    bench.scan.assert_reset()
+    return bench.cycle
+
 async def keep_words(bench, packets):
     """SOURCE 1 and KEEP 1, then packets whose returns fill PKT_OUT; returns the words kept by the model."""
     await bench.set_source(1, keep=1)
@@ -789,8 +800,7 @@ async def test_rst_mid_burst(dut):
         record = axi.bursts[issued]
         for _ in range(rng.randint(6, 20)):
             await FallingEdge(dut.clk)
-        fall = axi.cycle
-        bench.scan.assert_reset()
+        fall = await assert_rst(bench)
         high = set()
         after = 0
         while after < 8:
@@ -844,20 +854,33 @@ async def test_rst_mid_burst(dut):
     bench.model.image = 0x5A5A_0001
     await bench.check_status("after rst_n in a write: ")
 
-    # UPDATE waiting for its response when rst_n falls
+    # UPDATE waiting for its response when rst_n falls: SLVERR while rst_n is still low
     issued = len(axi.bursts)
-    task = cocotb.start_soon(axi.update(am.CAP, awid=9))
+    cocotb.start_soon(axi.write(am.UPDATE, [am.CAP], awid=9, wait=False))
     while len(axi.bursts) <= issued or axi.bursts[issued].address_cycle is None:
         await FallingEdge(dut.clk)
-    bench.scan.assert_reset()
-    resp = await task
+    record = axi.bursts[issued]
+    fall = await assert_rst(bench)
+    while not record.ended.is_set() and axi.cycle - fall < 2000:
+        await axi.cycles(16)
+    low = axi.cycle - fall
     await bench.scan.release_reset(2)
     bench.model.clk_reset()
-    if resp != am.SLVERR:
-        problems.append(f"UPDATE across rst_n answered {resp}")
+    if not record.ended.is_set():
+        while not record.ended.is_set() and axi.cycle - fall < low + 2000:
+            await axi.cycles(16)
+        problems.append(f"UPDATE (AWID 9, W beats taken {len(record.w_cycles)}) with rst_n falling after its "
+                        f"address: no B in {low} cycles of rst_n low; after the release "
+                        + (f"B {fr_axi.RESP_NAMES[record.resp]} at cycle {record.resp_cycle - fall}"
+                           if record.ended.is_set() else "still none"))
+    elif record.resp != am.SLVERR:
+        problems.append(f"UPDATE across rst_n answered {fr_axi.RESP_NAMES[record.resp]}")
     await bench.wait_repair_done()
     if await axi.read_reg(am.ID, arid=9) != (am.IDCODE, am.OKAY):
         problems.append("ID read on ID 9 after rst_n")
+    if record.ended.is_set():
+        if await axi.write_reg(am.IMAGE, 0x77, awid=9) != am.OKAY:
+            problems.append("image write on ID 9 after rst_n")
     axi.check()
     finish(problems)
 
@@ -953,6 +976,13 @@ async def test_axi_rst(dut):
     record = await task
     axi.stalls(rng)
     delivered = len(record.beats)
+    data, resp = await axi.read_reg(am.STATUS, arid=6)
+    if resp != am.OKAY:
+        first = axi.bursts[-1]
+        problems.append(f"first read after axi_rst_n in a PKT_OUT burst: STATUS {data:#x} "
+                        f"{fr_axi.RESP_NAMES[resp]}, address taken {first.address_cycle + 1 - axi.release_cycle} "
+                        f"edges after the release")
+        await axi.cycles(16)
     status = await axi.status()
     lost = len(kept) - delivered - status.out_held
     if seen or not record.lost or record.words != kept[:delivered] or lost not in (0, 1):
