@@ -23,7 +23,7 @@ NUM_SEGS = 7
 # segment index: (register bits, write bits)
 SEGMENTS = {
     SEG_TOP: (32, 1),
-    SEG_HOST: (64, 2),
+    SEG_HOST: (64, 4),
     SEG_CAP: (64, 53),
     SEG_MBIST: (96, 62),
     SEG_BIRA: (96, 4),
@@ -36,6 +36,20 @@ RESET_FIELDS = {
     SEG_CAP: [(0, 8, 1), (8, 8, 1), (16, 12, 100), (28, 12, 100), (40, 4, 0xF)],
     SEG_FUSE: [(2, 8, 20), (10, 4, 2)],
 }
+
+# host segment: SOURCE and KEEP are shadow fields that read back the last value written, and the read
+# bits show the values in effect
+HOST_CLEAR_COUNTERS = 0
+HOST_FORCE_UNCONFIGURED = 1
+HOST_SOURCE = 2
+HOST_KEEP = 3
+HOST_PENDING = 56
+HOST_UNCONFIGURED = 57
+HOST_RESYNC = 58
+HOST_HOLD = 59
+HOST_SOURCE_ACTIVE = 60
+HOST_KEEP_ACTIVE = 61
+HOST_CREDIT_WAIT = 62
 
 # action bits, which never stay set in the shadow
 ACTION_BITS = {

@@ -38,7 +38,7 @@ NEXT = {
 TOP, HOST, CAP, MBIST, BIRA, FUSE, LBIST = range(7)
 NUM_SEGS = 7
 SEG_BITS = {TOP: 32, HOST: 64, CAP: 64, MBIST: 96, BIRA: 96, FUSE: 64, LBIST: 176}
-WRITE_BITS = {TOP: 1, HOST: 2, CAP: 53, MBIST: 62, BIRA: 4, FUSE: 14, LBIST: 114}
+WRITE_BITS = {TOP: 1, HOST: 4, CAP: 53, MBIST: 62, BIRA: 4, FUSE: 14, LBIST: 114}
 SEG_NAMES = ["top", "host", "capture", "MBIST", "BIRA", "fuse", "LBIST"]
 
 # capture segment write fields as (lsb, width, reset value)
@@ -70,6 +70,14 @@ LB_REFUSED = 119
 # False models the earlier rule, in which they read the values in effect and an update equal to those
 # was ignored.
 CAPTURE_READS_PENDING = True
+
+# host segment: the actions, and SOURCE and KEEP, shadow fields like the capture fields, whose values in
+# effect read at SOURCE_ACTIVE and KEEP_ACTIVE
+HOST_ACTIONS = 3
+HOST_SOURCE = 2
+HOST_KEEP = 3
+HOST_SOURCE_ACTIVE = 60
+HOST_KEEP_ACTIVE = 61
 
 # the scan build's memory list: one 16 x 4 x 8 memory per group, all tested in step 0
 NUM_MEMS = len(SCAN_MEM_LIST)
@@ -188,7 +196,7 @@ STATE_KEYS = ("reset_view", "upd", "delivered", "seen_reset", "repair_done", "mb
               "fuse_busy", "full", "prog_err", "fuse_refused", "cap_fields", "cap_pending", "host_pending",
               "counters", "configured", "resync", "repairs", "changed", "flags", "array", "mem_fail", "mb_fail",
               "run_next", "stage", "prog_next", "image_busy", "cap_busy", "cap_timeout", "cap_dead", "cap_held",
-              "cap_clear_wait", "runs", "lb_fields", "lb_refused")
+              "cap_clear_wait", "runs", "lb_fields", "lb_refused", "host_shadow", "host_active")
 
 
 def reset_state(array=0, runs=0):
@@ -201,7 +209,7 @@ def reset_state(array=0, runs=0):
         "repairs": (0,) * NUM_MEMS, "changed": (0,) * NUM_MEMS, "flags": (0,) * NUM_MEMS, "array": array,
         "mem_fail": (0,) * NUM_MEMS, "mb_fail": 0, "run_next": None, "stage": 0, "prog_next": None,
         "image_busy": True, "cap_busy": 0, "cap_timeout": 0, "cap_dead": 0, "cap_held": 0, "cap_clear_wait": 0,
-        "runs": runs, "lb_fields": 0, "lb_refused": 0,
+        "runs": runs, "lb_fields": 0, "lb_refused": 0, "host_shadow": 0, "host_active": 0,
     }
 
 
@@ -225,6 +233,8 @@ def write_fields(state, seg):
         return state["pulse"] << 2 | state["sense"] << 10
     if seg == LBIST:
         return state["lb_fields"]
+    if seg == HOST:
+        return state["host_shadow"] << HOST_SOURCE
     return 0
 
 
@@ -319,6 +329,7 @@ def view(state, seg, traffic, capture_traffic=False):
     if seg == HOST:
         value = sum(count << (8 + 8 * cause) for cause, count in enumerate(s["counters"]))
         value |= int(s["host_pending"] is not None) << 56 | int(not s["configured"]) << 57 | int(s["resync"]) << 58
+        value |= write_fields(s, HOST) | s["host_active"] << HOST_SOURCE_ACTIVE
         if traffic:
             unknown |= ((1 << 48) - 1) << 8 | 1 << 57 | 1 << 58
         if capture_traffic:
@@ -383,8 +394,13 @@ def deliver(world, seg, value, context):
         if value & 1:
             s["seen_reset"] = 0
     elif seg == HOST:
-        if value & 3:
-            s["host_pending"] = value & 3
+        settings = value >> HOST_SOURCE & 3
+        if value & HOST_ACTIONS or settings != s["host_shadow"]:
+            if settings & 1 and not context.allow_source:
+                # the pads stop while SOURCE is 1, so only the source case writes it
+                raise PlanRejected("host update with SOURCE 1")
+            s["host_pending"] = value & 15
+            s["host_shadow"] = settings
             if context.forbid_deferred:
                 raise PlanRejected("host update during traffic")
             if not in_flight:
@@ -517,6 +533,7 @@ def unit_event(world, name):
             s["counters"] = (0,) * 6
         if actions & 2:
             s["configured"] = False
+        s["host_active"] = actions >> HOST_SOURCE & 3
         s["host_pending"] = None
     elif kind == "cap_apply":
         s["cap_fields"] = s["cap_pending"] & CAP_FIELD_MASK
@@ -569,6 +586,7 @@ class TapModel:
         self.in_flight = False
         self.forbid_deferred = False
         self.allow_meet = False
+        self.allow_source = False
         self.faults = memory.freeze([{}] * NUM_MEMS)
         self.worlds = [clk_reset_world(())]
         self.gap = 0
@@ -900,6 +918,9 @@ class TapModel:
             and (s["host_pending"] is not None or s["cap_pending"] is not None),
             "capture shadow differs from fields in effect": lambda s: opened >> CAP & 1
             and s["cap_pending"] is not None and s["cap_pending"] & CAP_FIELD_MASK != s["cap_fields"],
+            "host SOURCE or KEEP differs from the value in effect": lambda s: opened >> HOST & 1
+            and s["host_pending"] is not None and s["host_shadow"] != s["host_active"],
+            "host KEEP in effect": lambda s: opened >> HOST & 1 and s["host_active"] >> 1 & 1,
             "MBIST REFUSED read": lambda s: opened >> MBIST & 1 and s["mb_refused"],
             "fuse REFUSED read": lambda s: opened >> FUSE & 1 and s["fuse_refused"],
             "LBIST REFUSED read": lambda s: opened >> LBIST & 1 and s["lb_refused"],
@@ -1149,6 +1170,8 @@ class TapStress:
         self.operations = operations
         self.rng = random.Random(seed * 104729 + 71)
         self.aim_rng = random.Random(seed * 7919 + 13)
+        # KEEP draws have their own source, so that the other draws of a seed stay as they were
+        self.keep_rng = random.Random(seed * 6151 + 29)
         self.bench = ScanBench(dut, seed=seed)
         self.jtag = None
         self.model = TapModel()
@@ -1371,7 +1394,7 @@ class TapStress:
         if seg == TOP:
             value = int(rng.random() < 0.5)
         elif seg == HOST:
-            value = rng.choice([0, 1, 1, 2, 3])
+            value = rng.choice([0, 1, 1, 2, 3]) | self.host_settings(state)
         elif seg == CAP:
             for name, (lsb, width, _) in CAP_FIELDS.items():
                 if rng.random() < 0.4:
@@ -1412,6 +1435,14 @@ class TapStress:
                 zeroed = rng.choice([LB_PATTERNS, LB_SEED])
                 value = put(value, *zeroed, 0) | 1 << LB_START
         return value
+
+    def host_settings(self, state):
+        """SOURCE as last written (0 outside the source case) and KEEP now and then changed. KEEP alone
+        keeps nothing while SOURCE is 0, so it leaves the pads as they are."""
+        settings = state["host_shadow"]
+        if self.keep_rng.random() < 0.25:
+            settings ^= 2
+        return settings << HOST_SOURCE
 
     def segnet_vector(self, writes, next_open):
         layout, length = self.model.chain_layout(self.model.open)
@@ -1798,7 +1829,7 @@ class TapStress:
             if draw < 0.6:
                 writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
                 if rng.random() < 0.6:
-                    writes[HOST] = rng.choice([1, 2, 3])
+                    writes[HOST] = rng.choice([1, 2, 3]) | self.host_settings(state)
                 if rng.random() < 0.2:
                     # back to the values in effect: under the shadow rule this replaces the pending change
                     writes[CAP] = state["cap_fields"]
@@ -1826,6 +1857,74 @@ class TapStress:
         bench.check_timing()
         await self.wait_settled()
         await self.sync_scan_model()
+
+    async def op_source(self):
+        """SOURCE 1 shifted in while a packet is cut on the pads: the host segment reads SOURCE 1 and
+        PENDING, read-back scans leave the change pending, and the quiet point after the packet applies
+        it. Pad words offered then wait with in_ready low until SOURCE 0 is applied, and are then taken."""
+        rng = self.rng
+        bench = self.bench
+        await self.wait_settled()
+        await self.sync_scan_model()
+        model = bench.model
+        words = packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)])
+        keep = rng.randint(1, len(words) - 1)
+        bench.submit(words[:keep], model=False)
+        await bench.wait_sent(timeout=20000)
+        scratch = copy.deepcopy(model)
+        scratch.feed(words[:keep])
+        self.model.set_host(scratch.counters, scratch.configured, scratch.resync)
+        self.model.in_flight = True
+        self.model.allow_source = True
+        try:
+            watched = 1 << TOP | 1 << HOST
+            if self.model.open & watched != watched:
+                if not await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True):
+                    raise TestbenchError("the host segment could not be opened")
+            state = self.any_world().state
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[HOST] = 1 << HOST_SOURCE | self.keep_rng.getrandbits(1) << HOST_KEEP | rng.choice([0, 0, 1])
+            if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+                raise TestbenchError("the SOURCE update was not sent")
+            self.count("SOURCE 1 behind a cut packet")
+            # read-back scans write SOURCE and KEEP as they read, so they are ignored
+            for _ in range(rng.randint(1, 3)):
+                await self.idle(settled_gap(NUM_SEGS))
+                await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True)
+            if any(world.state["host_pending"] is None for world in self.model.worlds):
+                raise TestbenchError("the SOURCE change is not pending in every history")
+            bench.submit(words[keep:], model=False)
+            bench.expected += model.feed(words)
+            self.model.set_host(model.counters, model.configured, model.resync)
+            self.model.release_in_flight()
+            await bench.quiet(cycles=24, timeout=20000)
+            await self.wait_settled()
+            await self.sync_scan_model()
+            await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True)
+            if any(not world.state["host_active"] & 1 for world in self.model.worlds):
+                raise TestbenchError("SOURCE 1 is not in effect in every history")
+
+            # pads offered while SOURCE is 1 wait
+            offered = packet(STATUS, 0, [rng.getrandbits(32) for _ in range(bench.num_nodes)])
+            taken = len(bench.accepted)
+            bench.submit(offered, model=False)
+            await self.idle(rng.randint(10, 40))
+            if len(bench.accepted) != taken:
+                self.problems.append(f"the pads took {len(bench.accepted) - taken} words while SOURCE was 1")
+            self.count("pad words offered with SOURCE 1")
+            state = self.any_world().state
+            writes = {seg: write_fields(state, seg) for seg in range(NUM_SEGS) if self.model.open >> seg & 1}
+            writes[HOST] = self.keep_rng.getrandbits(1) << HOST_KEEP
+            # the head takes the offered words once SOURCE 0 is applied
+            self.model.traffic = True
+            if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
+                raise TestbenchError("the SOURCE 0 update was not sent")
+            bench.expected += model.feed(offered)
+            await self.quiet_pads()
+            await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True)
+        finally:
+            self.model.in_flight = False
+            self.model.allow_source = False
 
     async def op_mbist_run(self):
         """A safe March program written instruction by instruction, START, then scans while the run lasts:
@@ -2345,6 +2444,8 @@ class TapStress:
             self.tally_runs()
             if self.problems:
                 break
+        if not self.problems:
+            await self.op_source()
         await self.op_check()
         self.tally_runs()
         self.fuses_burned = bin(self.any_world().state["array"]).count("1")

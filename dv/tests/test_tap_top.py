@@ -6,6 +6,12 @@ from cocotb.triggers import ClockCycles
 
 from fr_jtag import (
     IDCODE_DEFAULT,
+    HOST_CREDIT_WAIT,
+    HOST_KEEP,
+    HOST_KEEP_ACTIVE,
+    HOST_PENDING,
+    HOST_SOURCE,
+    HOST_SOURCE_ACTIVE,
     IR_CAPTURE,
     NUM_SEGS,
     SEG_BIRA,
@@ -78,6 +84,9 @@ async def test_segment_reset_values(dut):
         problems.append("BIRA status not untested after reset")
     if field(captured[SEG_HOST], 57, 1) != 1:
         problems.append("host not unconfigured after reset")
+    if field(captured[SEG_HOST], HOST_SOURCE_ACTIVE, 3):
+        problems.append(f"host SOURCE_ACTIVE, KEEP_ACTIVE, CREDIT_WAIT read "
+                        f"{field(captured[SEG_HOST], HOST_SOURCE_ACTIVE, 3):#05b} after reset")
     if captured[SEG_LBIST]:
         problems.append(f"LBIST segment {captured[SEG_LBIST]:#x} after reset, all zero expected")
     finish(problems)
@@ -172,6 +181,49 @@ async def test_refused_while_running(dut):
         problems.append("accepted MBIST update left REFUSED set")
     if field(mbist, 10, 16) != solid_program()[0].encode():
         problems.append(f"refused INS_WRITE changed instruction 0 to {field(mbist, 10, 16):#x}")
+    finish(problems)
+
+
+@cocotb.test()
+async def test_host_source_keep(dut):
+    """SOURCE and KEEP read back the last value written, and with the pads quiet the quiet point applies
+    them at once, so SOURCE_ACTIVE and KEEP_ACTIVE follow. A write-back of the values read is counted by
+    UPD_COUNT and changes nothing, and rst_n returns both to 0."""
+    bench = MemBench(dut)
+    await bench.start()
+    jtag = bench.jtag
+    problems = []
+    await jtag.open(1 << SEG_HOST)
+
+    async def check(label, source, keep):
+        """Read the host segment, which writes it back, then UPD_COUNT once that update has crossed."""
+        await jtag.idle(32)
+        host = (await jtag.segnet())[SEG_HOST]
+        got = (field(host, HOST_SOURCE, 1), field(host, HOST_KEEP, 1), field(host, HOST_SOURCE_ACTIVE, 1),
+               field(host, HOST_KEEP_ACTIVE, 1), field(host, HOST_PENDING, 1), field(host, HOST_CREDIT_WAIT, 1))
+        if got != (source, keep, source, keep, 0, 0):
+            problems.append(f"{label}: SOURCE, KEEP, SOURCE_ACTIVE, KEEP_ACTIVE, PENDING, CREDIT_WAIT read {got}, "
+                            f"expected {(source, keep, source, keep, 0, 0)}")
+        await jtag.idle(16)
+        return field(await jtag.snapshot(), 4, 4)
+
+    count = await check("after reset", 0, 0)
+    for source, keep in ((0, 1), (1, 1), (1, 0), (0, 0)):
+        await jtag.segnet({SEG_HOST: source << HOST_SOURCE | keep << HOST_KEEP})
+        after = await check(f"SOURCE {source} KEEP {keep} written", source, keep)
+        again = await check(f"SOURCE {source} KEEP {keep} written back", source, keep)
+        moved = ((after - count) % 16, (again - after) % 16)
+        if moved != (2, 1):
+            problems.append(f"SOURCE {source} KEEP {keep}: UPD_COUNT moved by {moved} over the write and its "
+                            f"read-back, then over a second read-back, expected (2, 1)")
+        count = again
+
+    await jtag.segnet({SEG_HOST: 1 << HOST_SOURCE | 1 << HOST_KEEP})
+    await check("SOURCE and KEEP 1 before rst_n", 1, 1)
+    await jtag.idle(64)
+    await bench.clk_reset()
+    await bench.wait_repair_done()
+    await check("after rst_n", 0, 0)
     finish(problems)
 
 
