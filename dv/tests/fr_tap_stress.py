@@ -54,6 +54,7 @@ SENSE_RESET = 2
 MB_START = 0
 MB_INS_WRITE = 5
 MB_BG_WRITE = 26
+MB_FIELD_MASK = ((1 << 20) - 1) << 6 | ((1 << 35) - 1) << 27
 
 # LBIST segment. The stress sets START only with PATTERNS or SEED at zero, which is refused as it
 # arrives, so no start is ever pending and every status bit but REFUSED stays low.
@@ -417,7 +418,9 @@ def deliver(world, seg, value, context):
     elif seg == MBIST:
         start, ins_write, bg_write = value & 1, value >> MB_INS_WRITE & 1, value >> MB_BG_WRITE & 1
         address, index = bits(value, 6, 4), bits(value, 27, 3)
-        if start or ins_write or bg_write or address != s["ins_addr"] or index != s["bg_index"]:
+        # INS_DATA and BG_DATA other than the addressed words count as a change as well
+        changed = value & MB_FIELD_MASK != write_fields(s, MBIST)
+        if start or ins_write or bg_write or changed:
             if s["mb_busy"] or (start and not s["repair_done"]):
                 s["mb_refused"] = 1
             else:
