@@ -21,6 +21,7 @@ GROUP_SECONDS = {
     "tb_n2_stress1": 225,
     "tb_n2_stress2": 340,
     "tb_n2_review": 275,
+    "tb_n2_axi_updates": 200,
     "tb_n16_stress1": 280,
     "tb_n16_stress2": 100,
     "tb_n16_stress3": 245,
@@ -76,6 +77,8 @@ def _build_group(item):
         return "tb_n2_edges" if split else "tb_n2"
     if name in ("test_review_corners", "test_design_review"):
         return "tb_n2_review" if split else "tb_n2"
+    if name == "test_axi_updates":
+        return "tb_n2_axi_updates" if split else "tb_n2"
     if name == "test_scan_stress":
         # the 2-node seeds run in three groups and each 16-node seed in its own, so that no stress
         # group is the longest

@@ -2,15 +2,20 @@
 # updates, and read-backs of the host segment while a SOURCE change waits
 import copy
 import random
-from dataclasses import dataclass, field as dataclass_field
+from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
-from cocotb.utils import get_sim_time
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotbext.axi.axi_master import AxiReadRespCmd
+from cocotbext.axi.constants import AxiProt
 
+import fr_axi
 import fr_tap_stress as stress
+import model.fr_axi_model as am
 import model.fr_lbist_model as lbist
+from fr_axi import FIXED, IMAGE, IMAGE_WORDS, INCR, OKAY, RESP_NAMES, SIZE_WORD, UPD_GAP, UPDATE, AxiBench
 from fr_jtag import ACTION_BITS, IR_SEGNET, SEG_CAP, SEG_HOST, SEG_MBIST, FrJtag, field, set_field
 from fr_mem_stress import legal_repair
 from fr_pads import CLK_PS, ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
@@ -22,24 +27,10 @@ NUM_SEGS = 7
 SEG_NAMES = stress.SEG_NAMES
 WRITE_BITS = stress.WRITE_BITS
 SEG_BITS = stress.SEG_BITS
-
-# register map
-STATUS_REGISTER = 0x004
-IMAGE = 0x010
-IMAGE_WORDS = 4
-UPDATE = 0x020
-SEGMENT_VIEWS = 0x100
-SEGMENT_STRIDE = 0x20
-OKAY = 0
-FIXED, INCR = 0, 1
-UPD_GAP = 4
-IN_QUEUE_WORDS = 4
-
-# STATUS register
-STATUS_SOURCE = 24
-STATUS_KEEP = 25
-STATUS_PENDING = 26
-STATUS_LBIST_BUSY = 27
+STATUS_REGISTER = fr_axi.STATUS
+SEGMENT_VIEWS = fr_axi.SEG_VIEW
+SEGMENT_STRIDE = fr_axi.SEG_STRIDE
+view_address = fr_axi.view_address
 
 # segment fields
 TOP_CLEAR = 1
@@ -49,7 +40,6 @@ TOP_LBIST_FAIL = 24
 CLEAR_COUNTERS = 1 << 0
 SOURCE = 1 << 2
 KEEP = 1 << 3
-HOST_PENDING = 56
 SETTLE = (0, 8)
 WINDOW = (8, 8)
 TIMEOUT = (16, 12)
@@ -63,16 +53,10 @@ MB_INS_DATA = (10, 16)
 MB_BG_WRITE = 1 << 26
 MB_BG_INDEX = (27, 3)
 MB_BG_DATA = (30, 32)
-MB_BUSY = 62
-MB_DONE = 63
-MB_REFUSED = 65
 FU_PROGRAM = 1 << 0
 FU_RELOAD = 1 << 1
 FU_PULSE = (2, 8)
 FU_SENSE = (10, 4)
-FU_BUSY = 14
-FU_REFUSED = 17
-FU_REPAIR_DONE = 18
 LB_START = 1 << 0
 LB_ABORT = 1 << 1
 LB_PATTERNS = (2, 16)
@@ -91,7 +75,6 @@ LB_SIGNATURE = (138, 32)
 
 # The MBIST program of these tests: ten elements, the last at address 9, so a run lasts about 2,200
 # cycles on the scan build's 16 x 4 memories and addresses 10 to 15 can be written while it runs.
-PROGRAM_END = 9
 FREE_ADDRESSES = (12, 13, 14)
 
 # A reload with SENSE 15 senses 127 words of at least 15 cycles each, so it outlasts every update
@@ -102,20 +85,16 @@ LONG_SENSE = 15
 WATCHDOG = 200000
 
 
-def view_address(seg, word=0):
-    return SEGMENT_VIEWS + SEGMENT_STRIDE * seg + 4 * word
-
-
 def word_of(value, word):
     return value >> (32 * word) & 0xFFFF_FFFF
 
 
 def program_words():
     """w0, then eight times r0 w1 r1 w0, then r0, all solid."""
-    elements = [stress.memory.mm.Instruction([stress.memory.mm.W0])]
-    elements += [stress.memory.mm.Instruction([stress.memory.mm.R0, stress.memory.mm.W1, stress.memory.mm.R1,
-                                               stress.memory.mm.W0]) for _ in range(8)]
-    elements.append(stress.memory.mm.Instruction([stress.memory.mm.R0], last=True))
+    mm = stress.memory.mm
+    elements = [mm.Instruction([mm.W0])]
+    elements += [mm.Instruction([mm.R0, mm.W1, mm.R1, mm.W0]) for _ in range(8)]
+    elements.append(mm.Instruction([mm.R0], last=True))
     return [element.encode() for element in elements]
 
 
@@ -148,197 +127,8 @@ def lbist_value(patterns=0, seed=0, expected=0, start=False, abort=False):
     return value | LB_START * start | LB_ABORT * abort
 
 
-# AXI master
-
-@dataclass
-class Burst:
-    """One AXI burst and what the port did with it. Cycles are fr_tb's cycle count in the cycle of the
-    handshake."""
-    address: int
-    data: list = None
-    length: int = 1
-    kind: int = INCR
-    strobe: int = 0xF
-    start: int = 0
-    label: str = ""
-    address_cycle: int = None
-    beat_cycles: list = dataclass_field(default_factory=list)
-    beats: list = dataclass_field(default_factory=list)
-    responses: list = dataclass_field(default_factory=list)
-    response_cycle: int = None
-    ids: list = dataclass_field(default_factory=list)
-
-    def __post_init__(self):
-        if self.data is not None:
-            self.length = len(self.data)
-
-
-class AxiPort:
-    """A master that drives the fr_tb AXI port itself, so that every handshake lands in a chosen cycle.
-    Inputs change on the falling clk edge and a handshake is sampled just after them, so it happens on
-    the rising edge that follows."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.next_id = 0
-
-    def idle_inputs(self):
-        dut = self.dut
-        for name in ("awid", "awaddr", "awlen", "awlock", "awcache", "awprot", "awqos", "awvalid", "wdata",
-                     "wstrb", "wlast", "wvalid", "bready", "arid", "araddr", "arlen", "arlock", "arcache",
-                     "arprot", "arqos", "arvalid", "rready"):
-            getattr(dut, f"axi_{name}").value = 0
-        dut.axi_awsize.value = 2
-        dut.axi_arsize.value = 2
-        dut.axi_awburst.value = INCR
-        dut.axi_arburst.value = INCR
-        dut.axi_en.value = 1
-
-    def cycle(self):
-        return int(self.dut.cycle.value)
-
-    def _high(self, name):
-        return to_int(getattr(self.dut, f"axi_{name}")) == 1
-
-    def _drive_address(self, prefix, burst, valid):
-        dut = self.dut
-        getattr(dut, f"axi_{prefix}valid").value = int(valid)
-        if valid:
-            getattr(dut, f"axi_{prefix}addr").value = burst.address
-            getattr(dut, f"axi_{prefix}len").value = burst.length - 1
-            getattr(dut, f"axi_{prefix}burst").value = burst.kind
-            getattr(dut, f"axi_{prefix}id").value = burst.ids[0]
-
-    def _take_id(self, burst):
-        if not burst.ids:
-            burst.ids.append(self.next_id)
-            self.next_id = (self.next_id + 1) % 16
-
-    async def run(self, writes=(), reads=(), align=None, poll=None, poll_length=1, poll_kind=INCR, linger=0,
-                  limit=20000):
-        """Drive the writes and reads, each channel in list order, every burst offered as soon as the one
-        before it on its channel has its address handshake and its start cycle (counted from the first
-        cycle of the run) has come. align = (write, read) holds that read's address back until the write's
-        response is valid, and lets its response handshake only in the cycle of the read's address
-        handshake. poll, a list of addresses, keeps read bursts of poll_length beats going, one address
-        after the other, once the listed reads are done, until every write has its response and linger
-        more cycles have passed. Returns the reads, polls included."""
-        dut = self.dut
-        writes = list(writes)
-        reads = list(reads)
-        for burst in writes + reads:
-            self._take_id(burst)
-        aw = w = b = 0
-        w_beat = 0
-        ar = r = 0
-        ar_offered = False
-        first = None
-        writes_done_at = None
-        polled = 0
-        while True:
-            await FallingEdge(dut.clk)
-            now = self.cycle()
-            if first is None:
-                first = now
-            elapsed = now - first
-            if b == len(writes) and writes_done_at is None:
-                writes_done_at = now
-            polling = poll is not None and (writes_done_at is None or now - writes_done_at < linger)
-            if ar == len(reads) and polling:
-                burst = Burst(poll[polled % len(poll)], length=poll_length, kind=poll_kind, label="poll")
-                polled += 1
-                self._take_id(burst)
-                reads.append(burst)
-            if b == len(writes) and r == len(reads) and not polling:
-                break
-            if elapsed > limit:
-                raise AssertionError(f"AXI hang: after {limit} cycles {len(writes) - b} write responses and "
-                                     f"{len(reads) - r} reads are missing")
-            bvalid_before = self._high("bvalid")
-
-            # address and data
-            offer_aw = aw < len(writes) and writes[aw].start <= elapsed
-            self._drive_address("aw", writes[aw] if offer_aw else None, offer_aw)
-            offer_w = w < len(writes) and w <= aw and (w < aw or offer_aw)
-            dut.axi_wvalid.value = int(offer_w)
-            if offer_w:
-                dut.axi_wdata.value = writes[w].data[w_beat]
-                dut.axi_wstrb.value = writes[w].strobe
-                dut.axi_wlast.value = int(w_beat == writes[w].length - 1)
-            held = align is not None and ar == align[1] and not (b == align[0] and bvalid_before)
-            offer_ar = ar < len(reads) and reads[ar].start <= elapsed and (ar_offered or not held)
-            self._drive_address("ar", reads[ar] if offer_ar else None, offer_ar)
-            ar_offered = offer_ar
-            aligning = align is not None and b == align[0] and ar <= align[1]
-            dut.axi_bready.value = int(not aligning)
-            dut.axi_rready.value = 1
-            await Timer(1, unit="ps")
-            if aligning and offer_ar and ar == align[1] and self._high("bvalid") and self._high("arready"):
-                dut.axi_bready.value = 1
-                await Timer(1, unit="ps")
-
-            # handshakes on the coming edge
-            if offer_aw and self._high("awready"):
-                writes[aw].address_cycle = now
-                aw += 1
-            if offer_w and self._high("wready"):
-                writes[w].beat_cycles.append(now)
-                w_beat += 1
-                if w_beat == writes[w].length:
-                    w += 1
-                    w_beat = 0
-            if self._high("bvalid") and self._high("bready"):
-                if b >= len(writes) or b >= aw:
-                    raise AssertionError(f"cycle {now}: a write response with no write address taken")
-                writes[b].response_cycle = now
-                writes[b].responses.append(to_int(dut.axi_bresp))
-                writes[b].ids.append(to_int(dut.axi_bid))
-                b += 1
-            if offer_ar and self._high("arready"):
-                reads[ar].address_cycle = now
-                ar += 1
-                ar_offered = False
-            if self._high("rvalid"):
-                if r >= ar:
-                    raise AssertionError(f"cycle {now}: a read beat with no read address taken")
-                burst = reads[r]
-                burst.beats.append(to_int(dut.axi_rdata))
-                burst.responses.append(to_int(dut.axi_rresp))
-                burst.beat_cycles.append(now)
-                burst.ids.append(to_int(dut.axi_rid))
-                last = to_int(dut.axi_rlast)
-                if len(burst.beats) == burst.length:
-                    if last != 1:
-                        raise AssertionError(f"cycle {now}: RLAST low on the last beat of a read of "
-                                             f"{burst.address:#05x}")
-                    r += 1
-                elif last:
-                    raise AssertionError(f"cycle {now}: RLAST on beat {len(burst.beats)} of {burst.length}")
-        dut.axi_awvalid.value = 0
-        dut.axi_wvalid.value = 0
-        dut.axi_arvalid.value = 0
-        return reads
-
-    async def write(self, address, data):
-        burst = Burst(address, data=list(data))
-        await self.run(writes=[burst])
-        return burst
-
-    async def read(self, address, length=1):
-        burst = Burst(address, length=length)
-        await self.run(reads=[burst])
-        return burst
-
-
-def protocol_problems(bursts):
-    """Every response OKAY and every ID returned as sent."""
-    problems = []
-    for burst in bursts:
-        if burst.ids and any(seen != burst.ids[0] for seen in burst.ids[1:]):
-            problems.append(f"{burst.label or hex(burst.address)}: IDs {burst.ids}, sent {burst.ids[0]}")
-        if any(response != OKAY for response in burst.responses):
-            problems.append(f"{burst.label or hex(burst.address)}: responses {burst.responses}")
-    return problems
+def label_of(burst):
+    return getattr(burst, "label", None) or f"{'write' if burst.write else 'read'} at {burst.address:#05x}"
 
 
 # register model
@@ -515,10 +305,10 @@ class Registers:
     def view(state, seg):
         """(value, unknown) of a segment view, or of STATUS for seg "status"."""
         if seg == "status":
-            value = IN_QUEUE_WORDS | (state["host_active"] & 1) << STATUS_SOURCE
-            value |= (state["host_active"] >> 1) << STATUS_KEEP
-            value |= int(state["host_pending"] is not None) << STATUS_PENDING | state["lb_busy"] << STATUS_LBIST_BUSY
-            return value, 0
+            # no PKT_IN or PKT_OUT traffic in these tests, so the queues are empty
+            host, _ = Registers.view(state, HOST)
+            lbist_view, _ = Registers.view(state, LBIST)
+            return am.status_word(am.IN_DEPTH, 0, host, lbist_view), 0
         if seg == LBIST:
             value = state["lb_fields"] | state["lb_busy"] << LB_BUSY | state["lb_pending"] << LB_PENDING
             value |= state["lb_done"] << LB_DONE | state["lb_pass"] << LB_PASS | state["lb_fail"] << LB_FAIL
@@ -563,39 +353,37 @@ class Registers:
 # bench
 
 class Bench:
-    """fr_tb with the pads, the TAP, the AXI master and the register model."""
+    """fr_tb with the pads, the TAP, the shared AXI bench, the port model for the image and the register
+    model for the segments."""
 
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.axi = AxiBench(dut)
         self.scan = ScanBench(dut, seed=seed)
-        self.port = AxiPort(dut)
+        self.port = am.AxiModel()
         self.jtag = None
         self.registers = None
-        self.image = 0
         self.problems = []
         self.bursts = []
 
     async def start(self, array=0):
-        """Both resets with the fuse array loaded, then the first reload and the TCK side idle."""
+        """Both resets with the fuse array loaded, then the first reload and the TAP reset."""
         dut = self.dut
-        self.port.idle_inputs()
-        dut.axi_rst_n.value = 0
-        for _ in range(2):
-            for word, value in enumerate(stress.memory.mm.array_to_words(array)):
-                dut.u_otp.fuse[word].value = value
-            await Timer(1, unit="ns")
+        # earlier tests of one simulation leave fuses and planted terms behind
+        for n in range(self.scan.num_nodes):
+            self.scan.core(n).stuck.value = 0
+        words = stress.memory.mm.array_to_words(array)
+        for word in range(128):
+            dut.u_otp.fuse[word].value = words[word]
+            dut.u_otp.weak_bits[word].value = 0
         await self.scan.start()
-        for _ in range(2):
-            await FallingEdge(dut.clk)
-        dut.axi_rst_n.value = 1
+        await self.axi.start()
         self.jtag = FrJtag(dut)
         await self.jtag.trst()
         self.registers = Registers(array)
         await self.wait_pin(dut.sts_repair_done, 1, "sts_repair_done never rose after reset")
         self.registers.settle()
-        for _ in range(8):
-            await FallingEdge(dut.clk)
 
     async def wait_pin(self, handle, level, what, limit=WATCHDOG):
         if to_int(handle) != level:
@@ -611,55 +399,67 @@ class Bench:
             self.problems.append(text)
 
     def finish(self, label):
-        self.problems += protocol_problems(self.bursts)
+        for burst in self.bursts:
+            responses = [burst.resp] if burst.write else burst.resps
+            if burst.lost or any(response != OKAY for response in responses):
+                self.problems.append(f"{label_of(burst)}: answered "
+                                     f"{'nothing' if burst.lost else [RESP_NAMES[r] for r in responses]}")
+        self.problems += self.axi.violations
         assert not self.problems, f"{label}:\n  " + "\n  ".join(self.problems[:16])
 
     # image and updates
 
-    def image_burst(self, value):
-        """The write that makes the image hold value, or None when it already does."""
-        changed = [word for word in range(IMAGE_WORDS) if word_of(value, word) != word_of(self.image, word)]
+    async def write(self, address, data, label, wait=True):
+        burst = await self.axi.write(address, data, wait=wait)
+        burst.label = label
+        self.bursts.append(burst)
+        return burst
+
+    async def read(self, address, length=1, kind=INCR, label="", wait=True):
+        burst = await self.axi.read(address, length, burst=kind, wait=wait)
+        burst.label = label
+        self.bursts.append(burst)
+        return burst
+
+    async def set_image(self, seg, value, wait=True):
+        """Write the image words that differ so that its low write-width bits of seg hold value; returns
+        the write, or None when the image already holds them."""
+        target = (self.port.image & ~am.write_mask(seg)) | (value & am.write_mask(seg))
+        changed = [word for word in range(IMAGE_WORDS) if word_of(target, word) != self.port.image_word(word)]
         if not changed:
             return None
-        first, last = changed[0], changed[-1]
-        self.image = value
-        return Burst(IMAGE + 4 * first, data=[word_of(value, word) for word in range(first, last + 1)],
-                     label=f"IMAGE {first} to {last}")
+        words = [word_of(target, word) for word in range(changed[0], changed[-1] + 1)]
+        for index, word in enumerate(words):
+            self.port.image_write(changed[0] + index, word)
+        return await self.write(IMAGE + 4 * changed[0], words, f"IMAGE {changed[0]} to {changed[-1]}", wait)
 
-    def update_bursts(self, seg, value, label=""):
-        bursts = []
-        image = self.image_burst((self.image & ~((1 << WRITE_BITS[seg]) - 1)) | value)
-        if image is not None:
-            bursts.append(image)
-        bursts.append(Burst(UPDATE, data=[seg], label=label or f"UPDATE {SEG_NAMES[seg]}"))
-        return bursts
+    async def send_update(self, seg, label, wait=True):
+        """An UPDATE of seg; returns the write and the value it sends."""
+        burst = await self.write(UPDATE, [seg], label or f"UPDATE {SEG_NAMES[seg]}", wait)
+        return burst, self.port.update(seg)
 
     async def update(self, seg, value, outcome=None, label=""):
         """One UPDATE, its image written first, with nothing read meanwhile; the model takes it."""
-        bursts = self.update_bursts(seg, value, label)
-        await self.port.run(writes=bursts)
-        self.bursts += bursts
-        self.registers.deliver(seg, value, outcome=outcome)
-        return bursts[-1]
+        await self.set_image(seg, value)
+        burst, sent = await self.send_update(seg, label)
+        self.registers.deliver(seg, sent, outcome=outcome)
+        return burst
 
-    async def read_check(self, label, seg, words=(0,), settle=False):
+    async def read_check(self, label, seg, words=(0,)):
         """Read view words of seg (or STATUS) one by one and check them against the model."""
-        if settle:
-            self.registers.settle()
         values = []
         for word in words:
             address = STATUS_REGISTER if seg == "status" else view_address(seg, word)
-            burst = await self.port.read(address)
-            self.bursts.append(burst)
-            problem = self.registers.observe(label, seg, word, burst.beats[0])
+            burst = await self.read(address, label=label)
+            seen = burst.beats[0].data if burst.beats else 0
+            problem = self.registers.observe(label, seg, word, seen)
             if problem:
                 self.problems.append(problem)
-            values.append(burst.beats[0])
+            values.append(seen)
         return values
 
-    async def read_segment(self, label, seg, settle=False):
-        words = range(-(-SEG_BITS[seg] // 32))
-        values = await self.read_check(label, seg, words, settle)
+    async def read_segment(self, label, seg):
+        values = await self.read_check(label, seg, range(-(-SEG_BITS[seg] // 32)))
         return sum(value << (32 * word) for word, value in enumerate(values))
 
     async def read_all(self, label):
@@ -677,9 +477,10 @@ class Bench:
         await self.update(MBIST, mbist_value(ins_data=program_words()[0]), label="INS_ADDR 0")
         self.registers.settle()
 
+    # pads
+
     async def cut_packet(self):
         """A STATUS cut after its header, so host and capture updates and a start wait at the pads."""
-        model = self.scan.model
         words = packet(STATUS, 0, [self.rng.getrandbits(32) for _ in range(self.scan.num_nodes)])
         self.scan.submit(words[:1], model=False)
         await self.scan.wait_sent(timeout=20000)
@@ -689,12 +490,12 @@ class Bench:
     async def end_packet(self, words):
         self.scan.submit(words[1:], model=False)
         self.scan.expected += self.scan.model.feed(words)
+        self.registers.release()
         await self.scan.quiet(cycles=16, timeout=20000)
         self.registers.set_head(self.scan.model)
-        self.registers.release()
 
     async def counters_up(self):
-        """A STATUS with a bad CRC-16, so a drop counter reads 1."""
+        """A STATUS with a bad CRC-16, so a drop counter moves."""
         words = packet(STATUS, 0, [0] * self.scan.num_nodes)
         words[-1] ^= 1
         self.scan.submit(words)
@@ -717,7 +518,7 @@ def fuse_array(rng):
 class Sent:
     seg: int
     value: int
-    burst: Burst
+    burst: object
     outcome: tuple = None
 
 
@@ -730,9 +531,9 @@ def read_target(address):
 
 def replay(registers, sent, reads, label):
     """Walk the model through a stream in cycle order. An update is in every history from the cycle of
-    its response on, so a read whose address comes then sees it. It is in none for a read whose beats all
-    came more than UPD_GAP cycles before that response, which is before its pulse, or before its own
-    data beat, and either way otherwise. Returns the problems."""
+    its response on, so a read whose address comes then sees it. A beat that came before its data beat,
+    or more than UPD_GAP cycles before its response (before its pulse), cannot see it, and any other
+    beat may. Returns the problems."""
     problems = []
     base = registers.common("sequence")
     delivered = 0
@@ -742,27 +543,27 @@ def replay(registers, sent, reads, label):
                 for world in worlds if world.state["sequence"] == base + number]
 
     def make_definite(number):
-        item = sent[number]
         worlds = registers.closure()
         keep = [world for world in worlds if world.state["sequence"] == base + number + 1]
         registers.worlds = list({world_key(world): world
-                                 for world in keep + deliver_ahead(worlds, item, number)}.values())
+                                 for world in keep + deliver_ahead(worlds, sent[number], number)}.values())
 
     for read in sorted(reads, key=lambda burst: burst.address_cycle):
-        while delivered < len(sent) and sent[delivered].burst.response_cycle <= read.address_cycle:
+        while delivered < len(sent) and sent[delivered].burst.resp_cycle <= read.address_cycle:
             make_definite(delivered)
             delivered += 1
         seg, word = read_target(read.address)
         pending = sent[delivered] if delivered < len(sent) else None
         worlds = registers.closure()
-        for beat, (seen, cycle) in enumerate(zip(read.beats, read.beat_cycles)):
-            if pending is not None and cycle >= pending.burst.response_cycle - UPD_GAP \
-                    and cycle > pending.burst.beat_cycles[0]:
+        for number, beat in enumerate(read.beats):
+            if pending is not None and beat.cycle >= pending.burst.resp_cycle - UPD_GAP \
+                    and beat.cycle > pending.burst.w_cycles[0]:
                 worlds = registers.closure(worlds + deliver_ahead(worlds, pending, delivered))
-            target = word if read.kind == FIXED else word + beat
-            keep = [world for world in worlds if registers.matches(world, seg, target, seen)]
+            target = word if read.burst == FIXED else word + number
+            keep = [world for world in worlds if registers.matches(world, seg, target, beat.data)]
             if not keep:
-                problems.append(registers.explain(f"{label}, read in cycle {cycle}", seg, target, seen, worlds))
+                problems.append(registers.explain(f"{label}, read in cycle {beat.cycle}", seg, target, beat.data,
+                                                  worlds))
                 keep = worlds
             worlds = registers.closure(keep)
         registers.worlds = list({world_key(world): world for world in worlds}.values())
@@ -772,19 +573,19 @@ def replay(registers, sent, reads, label):
     return problems
 
 
-def stream_problems(bursts):
+def stream_problems(writes):
     """Each write taken only after the response of the one before it, and UPDATE responses at least
     UPD_GAP cycles apart."""
     problems = []
-    for before, after in zip(bursts, bursts[1:]):
-        if after.address_cycle < before.response_cycle:
-            problems.append(f"{after.label} address taken in cycle {after.address_cycle}, before the response "
-                            f"of {before.label} in cycle {before.response_cycle}")
-    updates = [burst for burst in bursts if burst.address == UPDATE]
+    for before, after in zip(writes, writes[1:]):
+        if after.address_cycle < before.resp_cycle:
+            problems.append(f"{label_of(after)} address taken in cycle {after.address_cycle}, before the response "
+                            f"of {label_of(before)} in cycle {before.resp_cycle}")
+    updates = [burst for burst in writes if burst.address == UPDATE]
     for before, after in zip(updates, updates[1:]):
-        if after.response_cycle - before.response_cycle < UPD_GAP:
-            problems.append(f"responses of {before.label} and {after.label} "
-                            f"{after.response_cycle - before.response_cycle} cycles apart")
+        if after.resp_cycle - before.resp_cycle < UPD_GAP:
+            problems.append(f"responses of {label_of(before)} and {label_of(after)} "
+                            f"{after.resp_cycle - before.resp_cycle} cycles apart")
     return problems
 
 
@@ -797,20 +598,43 @@ STREAM_POLL = [view_address(TOP), view_address(HOST), view_address(HOST, 1), vie
                view_address(LBIST), view_address(LBIST, 3), STATUS_REGISTER]
 
 
-async def send_stream(bench, items, label, poll=STREAM_POLL):
-    """items (seg, value) sent as fast as the port takes them, with reads of poll going on meanwhile; the
-    model follows by replay."""
+async def poll_reads(bench, addresses, stop, reads):
+    """One-beat reads of addresses in turn, two outstanding, until stop is set."""
+    waiting = deque()
+    index = 0
+    while not stop.is_set() or waiting:
+        if not stop.is_set() and len(waiting) < 2:
+            burst = await bench.read(addresses[index % len(addresses)], label="poll", wait=False)
+            index += 1
+            waiting.append(burst)
+            reads.append(burst)
+            continue
+        await bench.axi.result(waiting.popleft())
+
+
+async def send_stream(bench, items, label, poll=STREAM_POLL, linger=8):
+    """items (seg, value) sent as fast as the port takes them, each UPDATE behind the image words it
+    needs, with reads of poll going on meanwhile; the model follows by replay."""
+    reads = []
+    stop = Event()
+    poller = cocotb.start_soon(poll_reads(bench, poll, stop, reads))
     writes, sent = [], []
     for number, (seg, value) in enumerate(items):
-        bursts = bench.update_bursts(seg, value, f"{label} update {number} ({SEG_NAMES[seg]} {value:#x})")
-        writes += bursts
-        sent.append(Sent(seg, value, bursts[-1]))
-    reads = await bench.port.run(writes=writes, poll=poll, linger=8)
-    bench.bursts += writes + reads
+        image = await bench.set_image(seg, value, wait=False)
+        if image is not None:
+            writes.append(image)
+        burst, value_sent = await bench.send_update(seg, f"{label} update {number} ({SEG_NAMES[seg]} {value:#x})",
+                                                    wait=False)
+        writes.append(burst)
+        sent.append(Sent(seg, value_sent, burst))
+    await bench.axi.result(writes[-1])
+    await bench.cycles(linger)
+    stop.set()
+    await poller
     bench.problems += stream_problems(writes)
     bench.problems += replay(bench.registers, sent, reads, label)
-    bench.dut._log.info(f"{label}: {len(items)} updates in {writes[-1].response_cycle - writes[0].address_cycle} "
-                        f"cycles, {len(reads)} reads beside them")
+    bench.dut._log.info(f"{label}: {len(items)} updates in {writes[-1].resp_cycle - writes[0].address_cycle} cycles, "
+                        f"{len(reads)} reads beside them")
     return writes, reads
 
 
@@ -896,34 +720,85 @@ async def test_back_to_back_updates(dut):
     bench.finish("back-to-back updates")
 
 
+async def aligned_read(bench, update, address, length, label):
+    """A read of length words at address whose address handshake comes in the cycle of the response
+    handshake of update, a write already sent. The master's response channel is held off and the read
+    address is driven here, just after each rising clk edge, so that the bench's monitor sees both
+    handshakes; the read is registered with the master as its own reads are."""
+    axi = bench.axi
+    dut = bench.dut
+    record = fr_axi.Burst(False, address, length, INCR, SIZE_WORD, 0, 0)
+    record.label = label
+    rif = axi.read_if
+    async with axi._read_lock:
+        rif.in_flight_operations += 1
+        rif._idle.clear()
+        axi._reads.append(record)
+        axi.bursts.append(record)
+        bench.bursts.append(record)
+        rif.active_id[0] += 1
+        rif.tag_context_manager.start_cmd(0, AxiReadRespCmd(address, 4 * length, SIZE_WORD, length,
+                                                            AxiProt.NONSECURE, [length], Event()))
+        offered = False
+        for _ in range(WATCHDOG):
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            if record.address_cycle is not None:
+                break
+            if offered or to_int(dut.axi_bvalid) == 1:
+                dut.axi_araddr.value = address
+                dut.axi_arlen.value = length - 1
+                dut.axi_arsize.value = SIZE_WORD
+                dut.axi_arburst.value = INCR
+                dut.axi_arid.value = 0
+                dut.axi_arvalid.value = 1
+                offered = True
+                await Timer(1, unit="ps")
+                both = to_int(dut.axi_arready) == 1 and to_int(dut.axi_bvalid) == 1
+                dut.axi_bready.value = int(both)
+                if not both:
+                    continue
+                # both handshakes on the coming edge; the monitor logs them at the falling edge
+                await RisingEdge(dut.clk)
+                await Timer(1, unit="ps")
+                dut.axi_arvalid.value = 0
+                dut.axi_bready.value = 0
+                break
+        else:
+            raise AssertionError(f"{label}: no write response within {WATCHDOG} cycles")
+    axi.write_if.b_channel.pause = False
+    await axi.result(update)
+    await axi.result(record)
+    return record
+
+
 async def update_then_read(bench, seg, value, word, length, label, outcome=None):
     """An UPDATE whose response handshake comes in the cycle of the address handshake of a read of
     length view words of seg from word; the read is checked against the model with the update in."""
-    image = bench.image_burst((bench.image & ~((1 << WRITE_BITS[seg]) - 1)) | value)
-    if image is not None:
-        await bench.port.run(writes=[image])
-        bench.bursts.append(image)
-    update = Burst(UPDATE, data=[seg], label=f"UPDATE {SEG_NAMES[seg]} ({label})")
-    read = Burst(view_address(seg, word), length=length, label=f"read of {SEG_NAMES[seg]} ({label})")
-    await bench.port.run(writes=[update], reads=[read], align=(0, 0))
-    bench.bursts += [update, read]
-    bench.check(read.address_cycle == update.response_cycle,
+    axi = bench.axi
+    await bench.set_image(seg, value)
+    axi.write_if.b_channel.pause = True
+    # the response channel's ready follows a pause from the second edge on
+    await bench.cycles(3)
+    update, sent = await bench.send_update(seg, f"UPDATE {SEG_NAMES[seg]} ({label})", wait=False)
+    read = await aligned_read(bench, update, view_address(seg, word), length,
+                              f"read of {SEG_NAMES[seg]} ({label})")
+    bench.check(read.address_cycle == update.resp_cycle,
                 f"{label}: stimulus: the read's address was taken in cycle {read.address_cycle}, the response "
-                f"in cycle {update.response_cycle}")
-    bench.registers.deliver(seg, value, outcome=outcome)
+                f"in cycle {update.resp_cycle}")
+    bench.registers.deliver(seg, sent, outcome=outcome)
     worlds = bench.registers.closure()
-    for beat, seen in enumerate(read.beats):
-        keep = [world for world in worlds if bench.registers.matches(world, seg, word + beat, seen)]
+    for number, beat in enumerate(read.beats):
+        keep = [world for world in worlds if bench.registers.matches(world, seg, word + number, beat.data)]
         if not keep:
-            bench.problems.append(bench.registers.explain(f"{label}, read in the response cycle", seg, word + beat,
-                                                          seen, worlds))
+            bench.problems.append(bench.registers.explain(f"{label}, read in the response cycle", seg, word + number,
+                                                          beat.data, worlds))
             keep = worlds
         worlds = bench.registers.closure(keep)
     bench.registers.worlds = worlds
-    dut = bench.dut
-    dut._log.info(f"{label}: response {update.response_cycle - update.beat_cycles[0]} cycles after the UPDATE "
-                  f"beat, read " + " ".join(f"{value:08x}" for value in read.beats))
-    return read.beats
+    bench.dut._log.info(f"{label}: response {update.resp_cycle - update.w_cycles[0]} cycles after the UPDATE beat, "
+                        f"read " + " ".join(f"{beat.data:08x}" for beat in read.beats))
+    return read
 
 
 async def configure(bench):
@@ -1040,10 +915,10 @@ def shadow_bits(seg, value):
     return value
 
 
-async def meet_trial(bench, seg, tap_value, writes, poll_word):
-    """A SEGNET scan that writes tap_value into seg, with the writes started on the TCK edge that enters
-    Update-DR (each at its start cycle from there) and a FIXED read burst of 256 beats of view word
-    poll_word running from that edge. Returns the read burst."""
+async def meet_trial(bench, seg, tap_value, offset, count, poll_word):
+    """A SEGNET scan that writes tap_value into seg, with count UPDATEs of seg sent back to back from offset
+    clk cycles after the TCK edge that enters Update-DR, and a FIXED read burst of 256 beats of view word
+    poll_word started on that edge. Returns (the UPDATE writes, the read burst)."""
     jtag = bench.jtag
     vector, length = jtag.segnet_vector({seg: tap_value})
     tms, tdi = jtag.ir_sequence(IR_SEGNET)
@@ -1052,41 +927,62 @@ async def meet_trial(bench, seg, tap_value, writes, poll_word):
     # TCK runs on after Update-DR, so that the update crosses
     tms += dr_tms + [0] * 12
     tdi += dr_tdi + [0] * 12
-    poll = Burst(view_address(seg, poll_word), length=256, kind=FIXED, label="poll")
-    started = {}
+    done = {}
+
+    async def axi_side():
+        done["poll"] = await bench.read(view_address(seg, poll_word), 256, kind=FIXED, label="poll", wait=False)
+        for _ in range(offset):
+            await FallingEdge(bench.dut.clk)
+        done["writes"] = [(await bench.send_update(seg, f"UPDATE {number + 1} at offset {offset}", wait=False))[0]
+                          for number in range(count)]
 
     def at_rise(index):
         if index == update_edge:
-            started["task"] = cocotb.start_soon(bench.port.run(writes=writes, reads=[poll]))
+            done["task"] = cocotb.start_soon(axi_side())
 
     await jtag.bitbang(tms, tdi, at_rise)
     jtag.synced_idle()
     jtag.shadow[seg] = shadow_bits(seg, tap_value)
-    await started["task"]
-    bench.bursts += list(writes) + [poll]
-    return poll
+    await done["task"]
+    for burst in done["writes"] + [done["poll"]]:
+        await bench.axi.result(burst)
+    return done["writes"], done["poll"]
+
+
+def single_view(registers, seg, word):
+    views = {registers.word_view(world.state, seg, word)[0] for world in registers.closure()}
+    if len(views) != 1:
+        raise AssertionError(f"testbench: the model leaves view word {word} of {SEG_NAMES[seg]} open")
+    return views.pop()
 
 
 def order_sequences(registers, seg, word, tap_value, axi_values):
-    """For each place of the TAP update among the AXI updates: the view word after each update in that
-    order, from the one before, and the histories at the end."""
+    """For each place of the TAP update among the AXI updates: the view word before and after each update
+    in that order, and the histories at the end."""
     orders = {}
     for place in range(len(axi_values) + 1):
         trial = copy.deepcopy(registers)
-        values = [registers.word_view(world.state, seg, word)[0] for world in trial.closure()][:1]
         sequence = list(axi_values)
         sequence.insert(place, None)
+        values = [single_view(trial, seg, word)]
         for value in sequence:
             if value is None:
                 trial.deliver(seg, tap_value, tap=True)
             else:
                 trial.deliver(seg, value)
-            views = {trial.word_view(world.state, seg, word)[0] for world in trial.closure()}
-            if len(views) != 1:
-                raise AssertionError(f"testbench: the model leaves view word {word} of {SEG_NAMES[seg]} open")
-            values.append(views.pop())
+            values.append(single_view(trial, seg, word))
         orders[place] = (values, trial.worlds)
     return orders
+
+
+def match_order(orders, beats):
+    seen = compress(beats)
+    return next((place for place, (values, _) in orders.items() if compress(values) == seen), None)
+
+
+def order_text(orders, beats):
+    return (" -> ".join(f"{value:#x}" for value in compress(beats)) + "; the orders give "
+            + "; ".join(" -> ".join(f"{value:#x}" for value in compress(values)) for values, _ in orders.values()))
 
 
 def place_problems(label, places):
@@ -1108,11 +1004,12 @@ async def read_upd_count(bench, label):
 
 @cocotb.test()
 async def test_tap_meets_axi_capture(dut):
-    """A TAP update and an AXI UPDATE of the capture segment with other values, the UPDATE started from
-    0 to 44 clk cycles after the TCK edge that enters Update-DR, so that it lands before, with and after
-    the TAP update. A read burst of the capture fields in every cycle must show both updates applied,
-    whole and in one order, the final value the later one's; a read from the UPDATE's response on shows
-    it and none before its pulse. UPD_COUNT moves by one per trial, and both orders are seen."""
+    """A TAP update and an AXI UPDATE of the capture segment with other values, the UPDATE sent from 0 to
+    44 clk cycles after the TCK edge that enters Update-DR, so that it lands before, with and after the
+    TAP update. A read burst of the capture fields in every cycle must show both updates applied, whole
+    and in one order, the final value the later one's; from two cycles after the UPDATE's response on it
+    shows the UPDATE, and more than UPD_GAP cycles before that response it does not. UPD_COUNT moves by
+    one per trial, and both orders are seen."""
     bench = Bench(dut, 103)
     rng = bench.rng
     await bench.start()
@@ -1123,36 +1020,32 @@ async def test_tap_meets_axi_capture(dut):
     for offset in range(45):
         tap_value = capture_value(10 + offset, 100 + offset, 200 + offset, 300, 0xF, rng.getrandbits(8))
         axi_value = capture_value(60 + offset, 150 + offset, 400 + offset, 301, 0x5, rng.getrandbits(8))
-        image = bench.image_burst((bench.image & ~((1 << WRITE_BITS[CAP]) - 1)) | axi_value)
-        await bench.port.run(writes=[image])
-        bench.bursts.append(image)
+        await bench.set_image(CAP, axi_value)
         count = await read_upd_count(bench, f"offset {offset}, before")
         bench.registers.settle()
-        orders = order_sequences(bench.registers, CAP, 0, tap_value, [axi_value])
-        update = Burst(UPDATE, data=[CAP], start=offset, label=f"UPDATE at offset {offset}")
-        poll = await meet_trial(bench, CAP, tap_value, [update], 0)
-        seen = compress(poll.beats)
-        place = next((place for place, (values, _) in orders.items() if compress(values) == seen), None)
+        orders = order_sequences(bench.registers, CAP, 0, tap_value, [bench.port.image & am.write_mask(CAP)])
+        writes, poll = await meet_trial(bench, CAP, tap_value, offset, 1, 0)
+        bench.port.update(CAP)
+        beats = [beat.data for beat in poll.beats]
+        place = match_order(orders, beats)
         if place is None:
-            bench.problems.append(f"offset {offset}: the capture fields read " + " -> ".join(f"{v:#x}" for v in seen)
-                                  + "; the orders give " + "; ".join(" -> ".join(f"{v:#x}" for v in compress(values))
-                                                                    for values, _ in orders.values()))
+            bench.problems.append(f"offset {offset}: the capture fields read {order_text(orders, beats)}")
             break
         places.append((offset, place))
         values, worlds = orders[place]
         bench.registers.worlds = worlds
-        # the UPDATE's state from its response on, and not before its pulse; one cycle is left for the
-        # read data path either way
-        axi_position = 1 if place == 1 else 2
-        for beat, cycle in zip(poll.beats, poll.beat_cycles):
-            position = values.index(beat)
-            if cycle >= update.response_cycle + 2 and position < axi_position:
-                bench.problems.append(f"offset {offset}: cycle {cycle}, {cycle - update.response_cycle} after the "
-                                      f"UPDATE's response, the capture fields read {beat:#x}, from before it")
+        # values: before, then after each update in order
+        axi_position = 2 if place == 0 else 1
+        response = writes[0].resp_cycle
+        for beat in poll.beats:
+            position = values.index(beat.data)
+            if beat.cycle >= response + 2 and position < axi_position:
+                bench.problems.append(f"offset {offset}: cycle {beat.cycle}, {beat.cycle - response} after the "
+                                      f"UPDATE's response, the capture fields read {beat.data:#x}, from before it")
                 break
-            if cycle < update.response_cycle - UPD_GAP and position >= axi_position:
-                bench.problems.append(f"offset {offset}: cycle {cycle}, {update.response_cycle - cycle} before the "
-                                      f"UPDATE's response, the capture fields already read its {beat:#x}")
+            if beat.cycle < response - UPD_GAP and position >= axi_position:
+                bench.problems.append(f"offset {offset}: cycle {beat.cycle}, {response - beat.cycle} before the "
+                                      f"UPDATE's response, the capture fields already read its {beat.data:#x}")
                 break
         after = await read_upd_count(bench, f"offset {offset}, after")
         bench.check((after - count) % 16 == 1, f"offset {offset}: UPD_COUNT moved from {count} to {after}")
@@ -1187,25 +1080,22 @@ async def test_tap_in_update_gap(dut):
     for offset in range(45):
         tap_value = mbist_value(3, rng.getrandbits(15), True, 1, rng.getrandbits(32), True)
         axi_value = mbist_value(5, rng.getrandbits(15), True, 1, rng.getrandbits(32), True)
-        image = bench.image_burst((bench.image & ~((1 << WRITE_BITS[MBIST]) - 1)) | axi_value)
-        await bench.port.run(writes=[image])
-        bench.bursts.append(image)
+        await bench.set_image(MBIST, axi_value)
         count = await read_upd_count(bench, f"offset {offset}, before")
         bench.registers.settle()
-        orders = order_sequences(bench.registers, MBIST, 0, tap_value, [axi_value, axi_value])
-        updates = [Burst(UPDATE, data=[MBIST], start=offset, label=f"first UPDATE at offset {offset}"),
-                   Burst(UPDATE, data=[MBIST], label=f"second UPDATE at offset {offset}")]
-        poll = await meet_trial(bench, MBIST, tap_value, updates, 0)
-        seen = compress(poll.beats)
-        place = next((place for place, (values, _) in orders.items() if compress(values) == seen), None)
+        sent = bench.port.image & am.write_mask(MBIST)
+        orders = order_sequences(bench.registers, MBIST, 0, tap_value, [sent, sent])
+        writes, poll = await meet_trial(bench, MBIST, tap_value, offset, 2, 0)
+        bench.port.update(MBIST)
+        bench.port.update(MBIST)
+        beats = [beat.data for beat in poll.beats]
+        place = match_order(orders, beats)
         if place is None:
-            bench.problems.append(f"offset {offset}: MBIST word 0 read " + " -> ".join(f"{v:#x}" for v in seen)
-                                  + "; the orders give " + "; ".join(" -> ".join(f"{v:#x}" for v in compress(values))
-                                                                    for values, _ in orders.values()))
+            bench.problems.append(f"offset {offset}: MBIST word 0 read {order_text(orders, beats)}")
             break
         places.append((offset, place))
         bench.registers.worlds = orders[place][1]
-        bench.problems += stream_problems(updates)
+        bench.problems += stream_problems(writes)
         after = await read_upd_count(bench, f"offset {offset}, after")
         bench.check((after - count) % 16 == 1, f"offset {offset}: UPD_COUNT moved from {count} to {after}")
         for address in (3, 5):
@@ -1243,7 +1133,7 @@ async def tap_write(bench, label, value=None):
     await jtag.idle(16)
 
 
-async def capture_update(bench, label):
+async def capture_update(bench):
     """Select-DR, Capture-DR, Exit1-DR, Update-DR and no shift: the host segment takes back exactly what it
     captured."""
     jtag = bench.jtag
@@ -1269,6 +1159,7 @@ async def pads_wait(bench, label):
 
 
 async def pads_taken(bench, words):
+    """Words already on the pads are taken and return as the model says."""
     bench.scan.expected += bench.scan.model.feed(words)
     await bench.scan.quiet(cycles=16, timeout=20000)
     bench.registers.set_head(bench.scan.model)
@@ -1293,10 +1184,10 @@ async def test_host_readback_while_source_pending(dut):
     words = await bench.cut_packet()
     await bench.update(HOST, SOURCE | KEEP, label="SOURCE 1 from AXI")
     seen = (await bench.read_check("SOURCE 1 from AXI held", HOST, (0, 1)))[0]
-    jtag.shadow[SEG_HOST] = seen & ((1 << WRITE_BITS[HOST]) - 1)
+    jtag.shadow[SEG_HOST] = seen & am.write_mask(HOST)
     await tap_write(bench, "read-back scan")
     await bench.read_check("after the read-back scan", HOST, (0, 1))
-    await capture_update(bench, "capture and update")
+    await capture_update(bench)
     await bench.read_check("after the capture and update", HOST, (0, 1))
     await bench.read_check("SOURCE 1 from AXI held", "status")
     await bench.read_check("TAP updates counted", TOP, (0,))
@@ -1311,12 +1202,10 @@ async def test_host_readback_while_source_pending(dut):
     words = await bench.cut_packet()
     await tap_write(bench, "SOURCE 1 from the TAP", SOURCE | KEEP)
     seen = (await bench.read_check("SOURCE 1 from the TAP held", HOST, (0,)))[0]
-    image = Burst(IMAGE, data=[seen], label="IMAGE 0 from the host view")
-    update = Burst(UPDATE, data=[HOST], label="UPDATE host, read-modify-write")
-    await bench.port.run(writes=[image, update])
-    bench.bursts += [image, update]
-    bench.image = (bench.image & ~0xFFFF_FFFF) | seen
-    bench.registers.deliver(HOST, seen)
+    await bench.write(fr_axi.IMAGE, [seen], "IMAGE 0 from the host view")
+    bench.port.image_write(0, seen)
+    _, sent = await bench.send_update(HOST, "UPDATE host, read-modify-write")
+    bench.registers.deliver(HOST, sent)
     await bench.read_check("after the read-modify-write", HOST, (0, 1))
     await tap_write(bench, "TAP read-back after the read-modify-write")
     await bench.read_check("SOURCE 1 from the TAP held", "status")
@@ -1334,7 +1223,9 @@ async def test_host_readback_while_source_pending(dut):
     await bench.read_check("SOURCE 0 over a pending SOURCE 1", HOST, (0, 1))
     await bench.end_packet(words)
     await bench.read_all("withdrawn change applied")
-    await pads_taken(bench, packet(STATUS, 0, [0] * bench.scan.num_nodes))
+    bench.scan.submit(packet(STATUS, 0, [0] * bench.scan.num_nodes))
+    await bench.scan.quiet(cycles=16, timeout=20000)
+    bench.registers.set_head(bench.scan.model)
     await bench.read_all("pads after the withdrawn change")
     bench.finish("host read-back while a SOURCE change waits")
 
