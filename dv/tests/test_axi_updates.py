@@ -463,8 +463,10 @@ class Bench:
         return sum(value << (32 * word) for word, value in enumerate(values))
 
     async def read_all(self, label):
-        """Every segment view and STATUS, once every unit event has happened."""
+        """Every segment view and STATUS, once every unit event has happened. A host CLEAR_COUNTERS has then
+        been applied, and the scan model takes its counters from the register model."""
         self.registers.settle()
+        self.scan.model.counters = list(self.registers.common("counters"))
         for seg in range(NUM_SEGS):
             await self.read_segment(label, seg)
         await self.read_check(label, "status")
@@ -831,15 +833,16 @@ async def test_read_in_response_cycle(dut):
 
     await update_then_read(bench, TOP, TOP_CLEAR, 0, 1, "top CLEAR")
     await update_then_read(bench, HOST, CLEAR_COUNTERS, 0, 2, "CLEAR_COUNTERS")
-    await update_then_read(bench, CAP, capture_value(4, 6, 150, 250, 0xF, 0x1B), 0, 2, "capture fields")
+    await update_then_read(bench, CAP, capture_value(4, 6, 150, 250), 0, 2, "capture fields")
     await bench.read_all("quiet updates")
 
-    # a packet cut on the pads holds host and capture updates
+    # A packet cut on the pads holds host and capture updates. The capture settings keep one pulse in
+    # every domain, which the mask of the logic BIST run below is made for.
     await bench.counters_up()
     words = await bench.cut_packet()
     await update_then_read(bench, HOST, CLEAR_COUNTERS | SOURCE | KEEP, 0, 2, "SOURCE, KEEP and CLEAR_COUNTERS held")
     await update_then_read(bench, HOST, SOURCE | KEEP, 0, 2, "host write-back held")
-    await update_then_read(bench, CAP, capture_value(2, 9, 120, 220, 0x7, 0x24), 0, 2, "capture fields held")
+    await update_then_read(bench, CAP, capture_value(2, 9, 120, 220), 0, 2, "capture fields held")
     await bench.read_check("while held", "status")
     await bench.end_packet(words)
     await bench.read_all("held updates applied")
