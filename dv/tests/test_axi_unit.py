@@ -1110,6 +1110,51 @@ async def test_port_reset(dut):
     assert [b[1:] for b in env.b_beats[b_count:]] == [(1, OKAY)]
     assert await port.read_word(IMAGE) == 7
 
+    # With axi_en high throughout, a read and a write offered as axi_rst_n
+    # rises are answered normally. The enable must have passed its synchronizer
+    # by the time the port takes their addresses.
+    for step in range(3):
+        dut.axi_rst_n.value = 0
+        await env.cycles(3)
+        await RisingEdge(dut.clk)
+        dut.axi_rst_n.value = 1
+        read = cocotb.start_soon(port.read(ID, 1, arid=2))
+        write = cocotb.start_soon(port.write(IMAGE + 4, [0xA5A5_0000 + step], awid=3))
+        expect_beats(await read, [(IDCODE, OKAY)], f"read offered as axi_rst_n rises ({step})")
+        assert await write == OKAY, f"write offered as axi_rst_n rises ({step})"
+        assert await port.read_word(IMAGE + 4) == 0xA5A5_0000 + step
+
+    # and with axi_en low across the reset, such an access is refused
+    dut.axi_en.value = 0
+    dut.axi_rst_n.value = 0
+    await env.cycles(3)
+    await RisingEdge(dut.clk)
+    dut.axi_rst_n.value = 1
+    expect_beats(await port.read(ID, 1, arid=2), [(0, SLVERR)], "read with axi_en low")
+    assert await port.write(IMAGE + 4, [1], awid=3) == SLVERR
+    dut.axi_en.value = 1
+    await env.cycles(4)
+    assert await port.read_word(IMAGE + 4) == 0xA5A5_0002
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_held_low(dut):
+    """rst_n held low with no falling edge still clears the image. The image bytes are made nonzero while
+    rst_n is low, as a reset that is low from time zero leaves them in simulation."""
+    env, port, rng = await start(dut, seed=14)
+    assert await port.write(IMAGE, [rng.getrandbits(32) | 1 for _ in range(4)]) == OKAY
+
+    # rst_n falls with the port idle, and the image is made nonzero again while it is low
+    dut.rst_n.value = 0
+    env.reset_units()
+    await env.cycles(2)
+    for byte in range(16):
+        dut.u_upd.g_byte[byte].byte_q.value = rng.randrange(1, 256)
+    await env.cycles(4)
+    dut.rst_n.value = 1
+    await env.cycles(2)
+    expect_beats(await port.read(IMAGE, 4), [(0, OKAY)] * 4, "image after rst_n held low")
+
 
 def test_axi_unit():
     build_dir = fr_runner.build("axi_unit", "fr_axi", tb_models=False)

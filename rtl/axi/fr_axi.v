@@ -147,6 +147,18 @@ module fr_axi (
       .q    (en_sync)
   );
 
+  // The enable synchronizer leaves reset reading low, so the port takes its
+  // first address only once axi_en has passed it. Otherwise a burst in the
+  // first two cycles after axi_rst_n would be refused while axi_en is high.
+  reg [1:0] open_q;
+
+  always @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) open_q <= 2'b00;
+    else open_q <= {open_q[0], 1'b1};
+  end
+
+  wire port_open = open_q[1];
+
   wire source_active = seg_host_rd[FR_HOST_SOURCE_ACTIVE];
   wire lbist_busy = seg_lbist_rd[FR_LB_BUSY];
 
@@ -165,6 +177,7 @@ module fr_axi (
   ) u_wr (
       .clk          (clk),
       .port_rst_n   (port_rst_n),
+      .port_open    (port_open),
       .rst_n        (rst_n),
       .axi_en       (en_sync),
       .axi_awid     (axi_awid),
@@ -209,6 +222,7 @@ module fr_axi (
   ) u_rd (
       .clk        (clk),
       .port_rst_n (port_rst_n),
+      .port_open  (port_open),
       .rst_n      (rst_n),
       .axi_en     (en_sync),
       .axi_arid   (axi_arid),

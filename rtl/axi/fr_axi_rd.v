@@ -5,6 +5,7 @@
 module fr_axi_rd (
     clk,
     port_rst_n,
+    port_open,
     rst_n,
     axi_en,
     axi_arid,
@@ -39,6 +40,7 @@ module fr_axi_rd (
 
   input wire clk;
   input wire port_rst_n;
+  input wire port_open;
   input wire rst_n;
   input wire axi_en;
 
@@ -80,7 +82,7 @@ module fr_axi_rd (
   reg rlast_q;
 
   // handshakes, with rst_n read as a level as on the write side
-  assign axi_arready = port_rst_n && rst_n && !busy_q;
+  assign axi_arready = port_open && rst_n && !busy_q;
   wire ar_take = axi_arvalid && axi_arready;
   wire r_take = rvalid_q && axi_rready;
   wire fetch = fetch_q && (!rvalid_q || axi_rready);

@@ -49,7 +49,9 @@ module fr_axi_upd (
   output wire [FR_NUM_SEGS-1:0] upd_valid;
   output wire [FR_SEG_WR_MAX-1:0] upd_data;
 
-  // image bytes
+  // Image bytes. Each gate also opens while rst_n is low, because a simulator
+  // applies the asynchronous reset only on an edge, and a reset that is low
+  // from time zero would otherwise leave a byte at its initial value.
   genvar b;
   generate
     for (b = 0; b < IMAGE_BYTES; b = b + 1) begin : g_byte
@@ -58,7 +60,7 @@ module fr_axi_upd (
 
       fr_cg u_byte_cg (
           .clk        (clk),
-          .enable     (image_we[b]),
+          .enable     (image_we[b] || !rst_n),
           .test_enable(1'b0),
           .gclk       (byte_clk)
       );
@@ -116,12 +118,15 @@ module fr_axi_upd (
   // next update, at least 6 TCK cycles later, and the slot is sent within
   // FR_UPD_GAP clk cycles, so the data is still there when the slot goes.
   // The data register has a load enable and no clock gate, because a gate
-  // would need the late TAP valid bits before the falling edge.
+  // would need the late TAP valid bits before the falling edge. Its input is
+  // an AND-OR of the three one-hot selects, which maps to one cell a bit.
   reg [FR_SEG_WR_MAX-1:0] data_q;
 
-  always @(posedge clk) begin
-    if (send) data_q <= send_axi ? image[FR_SEG_WR_MAX-1:0] : tap_wr_data;
-  end
+  wire send_crossing = send_slot || send_tap;
+  wire [FR_SEG_WR_MAX-1:0] data_next = ({FR_SEG_WR_MAX{send_axi}} & image[FR_SEG_WR_MAX-1:0]) |
+      ({FR_SEG_WR_MAX{send_crossing}} & tap_wr_data) | ({FR_SEG_WR_MAX{!send}} & data_q);
+
+  always @(posedge clk) data_q <= data_next;
 
   assign upd_grant = send_axi;
   assign upd_valid = valid_q;

@@ -7,6 +7,7 @@
 module fr_axi_wr (
     clk,
     port_rst_n,
+    port_open,
     rst_n,
     axi_en,
     axi_awid,
@@ -60,6 +61,7 @@ module fr_axi_wr (
 
   input wire clk;
   input wire port_rst_n;
+  input wire port_open;
   input wire rst_n;
   input wire axi_en;
 
@@ -114,7 +116,7 @@ module fr_axi_wr (
   // The port's own state stays out of rst_n, which is read here as a level.
   // While it is low no address is taken, and a burst in flight takes and drops
   // its remaining beats, so the master still gets its response.
-  assign axi_awready = port_rst_n && rst_n && !busy_q;
+  assign axi_awready = port_open && rst_n && !busy_q;
   wire aw_take = axi_awvalid && axi_awready;
   wire w_take = axi_wvalid && wready_q;
   wire b_take = bvalid_q && axi_bready;

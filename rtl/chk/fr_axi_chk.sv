@@ -30,6 +30,7 @@ module fr_axi_chk #(
     input logic [         6:0] tap_wr_valid,
     input logic [         6:0] upd_valid,
     input logic [       113:0] upd_data,
+    input logic [       127:0] image,
     input logic                pk_in_valid,
     input logic                pk_in_ready,
     input logic [        31:0] pk_in_data,
@@ -207,6 +208,23 @@ module fr_axi_chk #(
   assert property (@(posedge clk) disable iff (!port_reset_seen || !core_reset_seen)
       !rst_n |-> !aw_take && !ar_take);
 
+  // axi_en has passed its synchronizer at every address handshake, so a
+  // burst right after axi_rst_n sees the enable and not the reset value.
+  wire address_take = aw_take || ar_take;
+
+  a_address_after_enable_sync :
+  assert property (@(posedge clk) disable iff (!port_checking) address_take |-> $past(
+      port_rst_n
+  ) && $past(
+      port_rst_n, 2
+  ));
+
+  // The image leaves reset clear, also after a reset held low from time zero
+  wire image_clear = (image == '0);
+
+  a_image_reset :
+  assert property (@(posedge clk) disable iff (!core_reset_seen) $rose(rst_n) |-> image_clear);
+
   // PKT_IN towards the head
   wire in_flush = pk_cut || in_strobe_cut;
 
@@ -344,6 +362,7 @@ bind fr_axi fr_axi_chk #(
     .tap_wr_valid (tap_wr_valid),
     .upd_valid    (upd_valid),
     .upd_data     (upd_data),
+    .image        (image),
     .pk_in_valid  (pk_in_valid),
     .pk_in_ready  (pk_in_ready),
     .pk_in_data   (pk_in_data),
