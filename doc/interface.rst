@@ -2424,7 +2424,9 @@ IN_TAKEN and the update bus are reset by ``rst_n``.
        IN_TAKEN and the packet path are not changed, so queued PKT_IN words go
        on to the head. An UPDATE write whose pulse has not been sent is
        dropped, and one whose pulse has been sent stands. A word that a read
-       beat had already taken from PKT_OUT is lost.
+       beat had already taken from PKT_OUT is lost. The port takes its first
+       address once ``axi_en`` has passed its synchronizer again, on the fifth
+       ``clk`` edge after ``axi_rst_n`` rises.
    * - ``trst_n`` alone
      - The port and the queues are not affected. A TAP update still in the
        crossing is lost as before, and one already in the one-entry register
