@@ -84,3 +84,9 @@ if {[llength $tck_ports] > 0} {
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2 [all_outputs]
+
+# Asynchronous inputs
+# axi_en and axi_rst_n come from other reset and security domains of the SoC
+# and reach only the first stage of an fr_sync2 or fr_rst_sync, which resolves
+# the metastability, so their paths are not timed against clk.
+set_false_path -from [get_ports -quiet {axi_en axi_rst_n}]

@@ -1,4 +1,8 @@
-// PKT_OUT queue of returned words kept for software
+// PKT_OUT queue of returned words kept for software. A returned word is
+// registered once before it is written to its entry, so the tail's output
+// fans out to the entries from a flop of this unit. The free count takes the
+// word as it arrives, so the head's credit sees no extra lag, and the queue
+// reads empty until the word has reached its entry.
 module fr_axi_out (
     clk,
     rst_n,
@@ -39,6 +43,8 @@ module fr_axi_out (
   reg [PTR_W-1:0] write_ptr_q;
   reg [PTR_W-1:0] read_ptr_q;
   reg [FR_AXI_RET_W-1:0] free_q;
+  reg stage_valid_q;
+  reg [FR_WORD_W-1:0] stage_data_q;
 
   // The head's credit keeps a returned word from finding the queue full, and
   // the checker asserts it.
@@ -46,11 +52,24 @@ module fr_axi_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= write;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_data_q <= ret_data;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       write_ptr_q <= {PTR_W{1'b0}};
       read_ptr_q <= {PTR_W{1'b0}};
       free_q <= FREE_ALL;
     end else begin
-      if (write) write_ptr_q <= (write_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : write_ptr_q + 1'b1;
+      if (stage_valid_q)
+        write_ptr_q <= (write_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : write_ptr_q + 1'b1;
       if (pop) read_ptr_q <= (read_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : read_ptr_q + 1'b1;
       if (write && !pop) free_q <= free_q - 1'b1;
       else if (pop && !write) free_q <= free_q + 1'b1;
@@ -68,12 +87,12 @@ module fr_axi_out (
 
       fr_cg u_entry_cg (
           .clk        (clk),
-          .enable     (write && (write_ptr_q == k)),
+          .enable     (stage_valid_q && (write_ptr_q == k)),
           .test_enable(1'b0),
           .gclk       (entry_clk)
       );
 
-      always @(posedge entry_clk) word_q <= ret_data;
+      always @(posedge entry_clk) word_q <= stage_data_q;
 
       assign entries[FR_WORD_W*k+:FR_WORD_W] = word_q;
     end
@@ -89,7 +108,7 @@ module fr_axi_out (
     if (read_ptr_q == e[PTR_W-1:0]) head_word = head_word | entries[FR_WORD_W*e+:FR_WORD_W];
   end
 
-  assign empty = (free_q == FREE_ALL);
+  assign empty = ({1'b0, free_q} + {{FR_AXI_RET_W{1'b0}}, stage_valid_q} == {1'b0, FREE_ALL});
   assign head  = head_word;
   assign free  = free_q;
 
