@@ -627,6 +627,21 @@ async def test_slverr_cases(dut):
         await bench.scan.wait_returned()
         if resend.resp != am.OKAY or (await axi.in_taken() - base) % 65536 != len(words):
             problems.append(f"resend from IN_TAKEN: {resend.resp}")
+    model.in_taken = await axi.in_taken()
+
+    # with words held in PKT_OUT, failing accesses take none of them
+    await bench.set_source(1, keep=1)
+    await bench.send_packets(clear_packets(5))
+    await axi.wait_status(lambda s: s.out_held == model.out_held, what="OUT_HELD")
+    await case("WRAP read of PKT_OUT", False, am.PKT_OUT, 4, burst=am.WRAP)
+    await case("ARSIZE 1 read of PKT_OUT", False, am.PKT_OUT, 2, size=1)
+    await case("PKT_OUT read with axi_en low and words held", False, am.PKT_OUT, 2, axi_en=False)
+    await case("write to PKT_OUT with words held", True, am.PKT_OUT + 4, 2)
+    await case("register read burst into PKT_IN with words held", False, 0x7FC, 2)
+    words, resps = await axi.pkt_out(model.out_held + 1)
+    want = model.read_burst(am.PKT_OUT, len(words))
+    if list(zip(words, resps)) != want:
+        problems.append(f"PKT_OUT after the failing accesses: {words} {resps}, model {want}")
     axi.check()
     finish(problems)
 
