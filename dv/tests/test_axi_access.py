@@ -365,10 +365,8 @@ async def test_registers(dut):
 
     assert await axi.read_reg(am.ID) == (am.IDCODE, am.OKAY)
     await bench.check_status("after reset: ")
-    image = await axi.read_image()
-    if image != model.image:
-        problems.append(f"image after rst_n {image:#034x}, model {model.image:#034x}")
-        model.image = image
+    # the image after rst_n is checked by test_image_reset
+    model.image = await axi.read_image()
 
     # every view word: OKAY, zero past the segment, and the reset values of the write fields
     for seg in range(am.NUM_SEGS):
@@ -962,13 +960,10 @@ async def test_axi_rst(dut):
     accepted = len(record.w_cycles)
     if seen or not record.lost or record.resp is not None:
         problems.append(f"PKT_IN under axi_rst_n: outputs high {seen}, response {record.resp}")
-    # the first access, offered as soon as axi_rst_n has risen
-    first = await axi.read(am.ID, arid=2)
-    if first.resps != [am.OKAY] or first.words != [am.IDCODE]:
-        problems.append(f"first read after axi_rst_n: {first.words} {first.resps}")
-    dut._log.info(f"first address after axi_rst_n taken {first.address_cycle + 1 - axi.release_cycle} edges after "
-                  f"its release")
+    # the first access right after axi_rst_n is test_first_access_after_axi_rst's
     await axi.cycles(16)
+    if await axi.read_reg(am.ID, arid=2) != (am.IDCODE, am.OKAY):
+        problems.append("ID read on ID 2 after axi_rst_n")
     taken = (await axi.in_taken() - base) % 65536
     status = await axi.status()
     if taken != accepted or status.in_free != am.IN_DEPTH:
@@ -991,13 +986,7 @@ async def test_axi_rst(dut):
     record = await task
     axi.stalls(rng)
     delivered = len(record.beats)
-    data, resp = await axi.read_reg(am.STATUS, arid=6)
-    if resp != am.OKAY:
-        first = axi.bursts[-1]
-        problems.append(f"first read after axi_rst_n in a PKT_OUT burst: STATUS {data:#x} "
-                        f"{fr_axi.RESP_NAMES[resp]}, address taken {first.address_cycle + 1 - axi.release_cycle} "
-                        f"edges after the release")
-        await axi.cycles(16)
+    await axi.cycles(16)
     status = await axi.status()
     lost = len(kept) - delivered - status.out_held
     if seen or not record.lost or record.words != kept[:delivered] or lost not in (0, 1):
@@ -1010,6 +999,74 @@ async def test_axi_rst(dut):
     model.kept.clear()
     if not status.source or not status.keep:
         problems.append(f"STATUS after axi_rst_n lost SOURCE or KEEP: {status}")
+    axi.check()
+    finish(problems)
+
+
+@cocotb.test()
+async def test_image_reset(dut):
+    """rst_n clears the image: after the reset at power-up, and after a later rst_n alone."""
+    bench = InField(dut, 32)
+    await bench.start()
+    axi = bench.axi
+    problems = []
+    image = await axi.read_image()
+    if image:
+        problems.append(f"image after the power-up rst_n {image:#034x}")
+    assert await axi.write_image(bench.rng.getrandbits(128) | 1) == am.OKAY
+    await bench.clk_reset()
+    image = await axi.read_image()
+    if image:
+        problems.append(f"image after rst_n alone {image:#034x}")
+
+    # rst_n pulsed inside an axi_rst_n pulse, as at power-up
+    assert await axi.write_image(bench.rng.getrandbits(128) | 1) == am.OKAY
+    await axi.assert_axi_reset()
+    await axi.cycles(2)
+    await bench.scan.reset(4)
+    await axi.cycles(2)
+    await axi.release_axi_reset()
+    await axi.set_enable(1)
+    bench.model.clk_reset()
+    await bench.wait_repair_done()
+    image = await axi.read_image()
+    if image:
+        problems.append(f"image after rst_n inside axi_rst_n {image:#034x}")
+    axi.check()
+    finish(problems)
+
+
+@cocotb.test()
+async def test_first_access_after_axi_rst(dut):
+    """With axi_en high throughout, a read and a write offered as soon as axi_rst_n has risen, alone and in
+    mid-burst, are answered normally."""
+    bench = InField(dut, 33)
+    await bench.start()
+    axi = bench.axi
+    problems = []
+    for label, burst in (("idle", None), ("in a read burst", "read"), ("in a write burst", "write")):
+        task = None
+        if burst == "read":
+            axi.stalls(bench.rng, read=0.8)
+            task = cocotb.start_soon(axi.read(am.ID, 16, burst=am.FIXED, arid=1))
+        elif burst == "write":
+            axi.stalls(bench.rng, write=0.8)
+            task = cocotb.start_soon(axi.write(am.IMAGE, [1] * 16, burst=am.FIXED, awid=1))
+        await axi.cycles(6)
+        await axi.axi_reset()
+        if task is not None:
+            await task
+        axi.stalls(bench.rng)
+        read = cocotb.start_soon(axi.read(am.ID, arid=1))
+        write = await axi.write(am.IMAGE + 8, [0xA5A5_0000 + len(label)], awid=1)
+        read = await read
+        edges = read.address_cycle + 1 - axi.release_cycle
+        if read.resps != [am.OKAY] or read.words != [am.IDCODE]:
+            problems.append(f"{label}: first read after axi_rst_n (address taken {edges} edges after the release) "
+                            f"answered {read.words[0]:#x} {fr_axi.RESP_NAMES[read.resps[0]]}")
+        if write.resp != am.OKAY:
+            problems.append(f"{label}: first write after axi_rst_n answered {fr_axi.RESP_NAMES[write.resp]}")
+        dut._log.info(f"{label}: first address taken {edges} edges after axi_rst_n rose")
     axi.check()
     finish(problems)
 
@@ -1085,7 +1142,7 @@ def run_axi(testcase, build="default"):
 
 TOP_TESTS = ["test_registers", "test_views_match_tap", "test_slverr_cases", "test_axi_en_falls_in_burst",
              "test_lbist_infield", "test_mbist_infield", "test_rst_mid_burst", "test_first_access_after_rst",
-             "test_axi_rst", "test_trst_in_traffic"]
+             "test_axi_rst", "test_first_access_after_axi_rst", "test_image_reset", "test_trst_in_traffic"]
 
 
 @pytest.mark.parametrize("testcase", TOP_TESTS)
