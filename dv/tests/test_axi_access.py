@@ -13,7 +13,7 @@ from fr_axi import ROOT, AxiBench
 from fr_jtag import FrJtag, set_field
 from fr_pads import ScanBench, to_int
 from model import fr_axi_model as am
-from model.fr_lbist_model import expected_signature, run as lbist_run
+from model.fr_lbist_model import expected_signature, plant_stuck_term, run as lbist_run
 from model.fr_scan_model import CLEAR, packet
 from test_lbist_run import lbist_configs, lbist_masks, lbist_view, lbist_write, pick_fault
 from test_mem_top import MemBench, fault_map, mm, run_top
@@ -188,8 +188,9 @@ class InField:
             problems.append(f"STATUS after the run {status}")
         if refused is not None:
             resp, before, after, busy = refused
-            if resp != am.SLVERR or before != after:
-                problems.append(f"PKT_IN during the run: {fr_axi.RESP_NAMES[resp]}, IN_TAKEN {before} then {after}")
+            if resp != am.SLVERR or before != after or not busy:
+                problems.append(f"PKT_IN during the run: {fr_axi.RESP_NAMES[resp]}, IN_TAKEN {before} then {after}, "
+                                f"LBIST_BUSY {busy} after it")
         assert not problems, f"LBIST run of {patterns} patterns, seed {seed:016x}:\n  " + "\n  ".join(problems)
         return outcome, view, busy_seen
 
@@ -200,8 +201,6 @@ class InField:
         core.stuck_position.value = cell
         core.stuck_value.value = value or 0
         core.stuck.value = 0 if value is None else 1
-        from model.fr_lbist_model import plant_stuck_term
-
         plant_stuck_term(self.scan.model.cores[node], chain, cell, value)
 
 
