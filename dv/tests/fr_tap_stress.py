@@ -1890,9 +1890,10 @@ class TapStress:
             if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
                 raise TestbenchError("the SOURCE update was not sent")
             self.count("SOURCE 1 behind a cut packet")
-            # read-back scans write SOURCE and KEEP as they read, so they are ignored
+            # read-back scans write SOURCE and KEEP as they read, so they are ignored; the model settles
+            # first, so that the values it writes back are those the scan captures
             for _ in range(rng.randint(1, 3)):
-                await self.idle(settled_gap(NUM_SEGS))
+                await self.wait_settled()
                 await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True)
             if any(world.state["host_pending"] is None for world in self.model.worlds):
                 raise TestbenchError("the SOURCE change is not pending in every history")
@@ -1922,6 +1923,8 @@ class TapStress:
             self.model.traffic = True
             if not await self.segnet_scan(writes=writes, next_open=self.model.open, exact=True):
                 raise TestbenchError("the SOURCE 0 update was not sent")
+            # the update crosses on TCK edges
+            await self.idle(settled_gap(NUM_SEGS))
             bench.expected += model.feed(offered)
             await self.quiet_pads()
             await self.segnet_scan(writes={}, next_open=self.model.open | watched, exact=True)
