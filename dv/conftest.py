@@ -21,7 +21,7 @@ GROUP_SECONDS = {
     "tb_n2_stress1": 225,
     "tb_n2_stress2": 340,
     "tb_n2_review": 275,
-    "tb_n2_axi_updates": 200,
+    "tb_n2_axi_updates": 60,
     "tb_n16_stress1": 280,
     "tb_n16_stress2": 100,
     "tb_n16_stress3": 245,
