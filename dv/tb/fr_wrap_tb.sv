@@ -95,6 +95,38 @@ module fr_wrap_tb #(
     input  wire                    axi_rready
 );
 
+  // The AXI inputs reach fr_top only once a test attaches its master (axi_attach), so every other test
+  // sees the port idle and in reset instead of the random values of undriven inputs.
+  reg axi_attach = 1'b0;
+  wire dut_axi_rst_n = axi_attach ? axi_rst_n : '0;
+  wire dut_axi_en = axi_attach ? axi_en : '0;
+  wire [3:0] dut_axi_awid = axi_attach ? axi_awid : '0;
+  wire [11:0] dut_axi_awaddr = axi_attach ? axi_awaddr : '0;
+  wire [7:0] dut_axi_awlen = axi_attach ? axi_awlen : '0;
+  wire [2:0] dut_axi_awsize = axi_attach ? axi_awsize : '0;
+  wire [1:0] dut_axi_awburst = axi_attach ? axi_awburst : '0;
+  wire dut_axi_awlock = axi_attach ? axi_awlock : '0;
+  wire [3:0] dut_axi_awcache = axi_attach ? axi_awcache : '0;
+  wire [2:0] dut_axi_awprot = axi_attach ? axi_awprot : '0;
+  wire [3:0] dut_axi_awqos = axi_attach ? axi_awqos : '0;
+  wire dut_axi_awvalid = axi_attach ? axi_awvalid : '0;
+  wire [31:0] dut_axi_wdata = axi_attach ? axi_wdata : '0;
+  wire [3:0] dut_axi_wstrb = axi_attach ? axi_wstrb : '0;
+  wire dut_axi_wlast = axi_attach ? axi_wlast : '0;
+  wire dut_axi_wvalid = axi_attach ? axi_wvalid : '0;
+  wire dut_axi_bready = axi_attach ? axi_bready : '0;
+  wire [3:0] dut_axi_arid = axi_attach ? axi_arid : '0;
+  wire [11:0] dut_axi_araddr = axi_attach ? axi_araddr : '0;
+  wire [7:0] dut_axi_arlen = axi_attach ? axi_arlen : '0;
+  wire [2:0] dut_axi_arsize = axi_attach ? axi_arsize : '0;
+  wire [1:0] dut_axi_arburst = axi_attach ? axi_arburst : '0;
+  wire dut_axi_arlock = axi_attach ? axi_arlock : '0;
+  wire [3:0] dut_axi_arcache = axi_attach ? axi_arcache : '0;
+  wire [2:0] dut_axi_arprot = axi_attach ? axi_arprot : '0;
+  wire [3:0] dut_axi_arqos = axi_attach ? axi_arqos : '0;
+  wire dut_axi_arvalid = axi_attach ? axi_arvalid : '0;
+  wire dut_axi_rready = axi_attach ? axi_rready : '0;
+
   localparam WIRES = A_TO_B + B_TO_A;
 
   // wire faults
@@ -164,45 +196,45 @@ module fr_wrap_tb #(
       .sts_cap_fault  (sts_cap_fault),
       .sts_lbist_busy (sts_lbist_busy),
       .sts_lbist_fail (sts_lbist_fail),
-      .axi_rst_n      (axi_rst_n),
-      .axi_en         (axi_en),
-      .axi_awid       (axi_awid),
-      .axi_awaddr     (axi_awaddr),
-      .axi_awlen      (axi_awlen),
-      .axi_awsize     (axi_awsize),
-      .axi_awburst    (axi_awburst),
-      .axi_awlock     (axi_awlock),
-      .axi_awcache    (axi_awcache),
-      .axi_awprot     (axi_awprot),
-      .axi_awqos      (axi_awqos),
-      .axi_awvalid    (axi_awvalid),
+      .axi_rst_n      (dut_axi_rst_n),
+      .axi_en         (dut_axi_en),
+      .axi_awid       (dut_axi_awid),
+      .axi_awaddr     (dut_axi_awaddr),
+      .axi_awlen      (dut_axi_awlen),
+      .axi_awsize     (dut_axi_awsize),
+      .axi_awburst    (dut_axi_awburst),
+      .axi_awlock     (dut_axi_awlock),
+      .axi_awcache    (dut_axi_awcache),
+      .axi_awprot     (dut_axi_awprot),
+      .axi_awqos      (dut_axi_awqos),
+      .axi_awvalid    (dut_axi_awvalid),
       .axi_awready    (axi_awready),
-      .axi_wdata      (axi_wdata),
-      .axi_wstrb      (axi_wstrb),
-      .axi_wlast      (axi_wlast),
-      .axi_wvalid     (axi_wvalid),
+      .axi_wdata      (dut_axi_wdata),
+      .axi_wstrb      (dut_axi_wstrb),
+      .axi_wlast      (dut_axi_wlast),
+      .axi_wvalid     (dut_axi_wvalid),
       .axi_wready     (axi_wready),
       .axi_bid        (axi_bid),
       .axi_bresp      (axi_bresp),
       .axi_bvalid     (axi_bvalid),
-      .axi_bready     (axi_bready),
-      .axi_arid       (axi_arid),
-      .axi_araddr     (axi_araddr),
-      .axi_arlen      (axi_arlen),
-      .axi_arsize     (axi_arsize),
-      .axi_arburst    (axi_arburst),
-      .axi_arlock     (axi_arlock),
-      .axi_arcache    (axi_arcache),
-      .axi_arprot     (axi_arprot),
-      .axi_arqos      (axi_arqos),
-      .axi_arvalid    (axi_arvalid),
+      .axi_bready     (dut_axi_bready),
+      .axi_arid       (dut_axi_arid),
+      .axi_araddr     (dut_axi_araddr),
+      .axi_arlen      (dut_axi_arlen),
+      .axi_arsize     (dut_axi_arsize),
+      .axi_arburst    (dut_axi_arburst),
+      .axi_arlock     (dut_axi_arlock),
+      .axi_arcache    (dut_axi_arcache),
+      .axi_arprot     (dut_axi_arprot),
+      .axi_arqos      (dut_axi_arqos),
+      .axi_arvalid    (dut_axi_arvalid),
       .axi_arready    (axi_arready),
       .axi_rid        (axi_rid),
       .axi_rdata      (axi_rdata),
       .axi_rresp      (axi_rresp),
       .axi_rlast      (axi_rlast),
       .axi_rvalid     (axi_rvalid),
-      .axi_rready     (axi_rready)
+      .axi_rready     (dut_axi_rready)
   );
 
   // clk cycles since time 0, shared by the logs below and the monitors

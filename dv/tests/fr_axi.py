@@ -170,6 +170,9 @@ class AxiBench:
         self.timeout = timeout
         dut.axi_rst_n.value = Immediate(0)
         dut.axi_en.value = Immediate(0)
+        # the testbench tops hold fr_top's AXI inputs idle until a master is attached
+        if hasattr(dut, "axi_attach"):
+            dut.axi_attach.value = Immediate(1)
         # the master and its channels log every burst and reset edge at INFO
         logging.getLogger(f"cocotb.{dut._name}.axi").setLevel(logging.WARNING)
         self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
