@@ -99,6 +99,10 @@ def _build_group(item):
             return "tb_wrap_lbist" if split else "test_wrap_top"
     if name == "test_scan_nocmp":
         return "tb_nocmp_n16"
+    if name == "test_axi_packets":
+        # beside the other 16-node groups on the shared build; the 32-node set has a build of its own
+        nodes = item.callspec.params.get("num_nodes", 16) if hasattr(item, "callspec") else 16
+        return f"tb_n{nodes}_axi" if nodes == 16 else f"tb_n{nodes}"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
