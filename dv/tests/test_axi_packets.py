@@ -1,5 +1,4 @@
 # Packets through the AXI PKT_IN and PKT_OUT windows, checked against the scan and LBIST models
-import copy
 import os
 import random
 from collections import deque
@@ -7,49 +6,33 @@ from collections import deque
 import cocotb
 import pytest
 from cocotb.triggers import Event, FallingEdge, First, RisingEdge
-from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster, AxiResp
-from cocotbext.axi.axi_master import AxiWriteRespCmd
 
-from fr_jtag import SEG_HOST, SEG_LBIST, FrJtag, field, lbist_value, set_field
+import fr_axi
+from fr_axi import (
+    FIXED, HOST_CREDIT_WAIT, HOST_KEEP, HOST_KEEP_ACTIVE, HOST_PENDING, HOST_SOURCE, HOST_SOURCE_ACTIVE, IN_DEPTH,
+    INCR, OKAY, PKT_IN, PKT_OUT, RET_DEPTH, SEG_CAP, SEG_HOST, SEG_LBIST, SEG_TOP, SLVERR, AxiBench)
+from fr_jtag import FrJtag, field, lbist_value, set_field
 from fr_pads import NUM_DOMAINS, ScanBench, build_path, run_cocotb
 from fr_scan_stimulus import x_free_masks
 from fr_scan_stress import WATCHDOG, Stress, frame_ranges, make_plan, quick_copy, random_configs
 from model.fr_lbist_model import expected_signature, run
+from model.fr_scan_model import (
+    CLEAR, DISABLED, FLAG_CAPTURE, LAG, STATUS, WORD_MASK, Geometry, crc16, normal, packet)
 from test_scan_efficiency import PATTERNS as EFFICIENCY_PATTERNS
 from test_scan_efficiency import SEEDS as EFFICIENCY_SEEDS
 from test_scan_efficiency import seed_configs
-from model.fr_scan_model import (
-    CLEAR, DISABLED, FLAG_CAPTURE, LAG, STATUS, WORD_MASK, Geometry, crc16, normal, packet)
 
-# register map
-STATUS_REG = 0x004
-IN_TAKEN = 0x008
-IMAGE = 0x010
-UPDATE = 0x020
-VIEW = 0x100
-VIEW_STRIDE = 0x20
-PKT_IN = 0x800
-PKT_OUT = 0xC00
-WINDOW_WORDS = 256
-IN_DEPTH = 4
-RET_DEPTH = 32
+# beats of the PKT_IN and PKT_OUT windows
+WINDOW_WORDS = (fr_axi.PKT_IN_LAST - PKT_IN) // 4 + 1
+
 # the PKT_IN figure may be this far below the pad figure
 EFFICIENCY_MARGIN = 0.01
-SEGMENT_BITS = (32, 64, 64, 96, 96, 64, 176)
-SEG_TOP = 0
-SEG_CAP = 2
 
-# host segment
+# host segment action bits and read bits past those of the port
 HOST_CLEAR_COUNTERS = 1 << 0
 HOST_FORCE_UNCONFIGURED = 1 << 1
-HOST_SOURCE = 2
-HOST_KEEP = 3
-HOST_PENDING = 56
 HOST_UNCONFIGURED = 57
 HOST_RESYNC = 58
-HOST_SOURCE_ACTIVE = 60
-HOST_KEEP_ACTIVE = 61
-HOST_CREDIT_WAIT = 62
 
 # top segment
 TOP_SCAN_FAIL = 17
@@ -57,10 +40,9 @@ TOP_CAP_FAULT = 18
 TOP_UNCONFIGURED = 19
 TOP_RESYNC = 20
 TOP_PENDING = 22
-TOP_LBIST_BUSY = 23
 
 # capture segment
-CAP_WRITE_BITS = 53
+CAP_WRITE_BITS = fr_axi.SEG_BITS[SEG_CAP][1]
 CAP_SETTLE = (0, 8)
 CAP_WINDOW = (8, 8)
 CAP_DOMAIN_EN = (40, 4)
@@ -78,29 +60,10 @@ REG_ID = 0
 IN_ID = 1
 OUT_ID = 2
 
-AXI_INPUTS = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos", "awvalid",
-              "wdata", "wstrb", "wlast", "wvalid", "bready", "arid", "araddr", "arlen", "arsize", "arburst",
-              "arlock", "arcache", "arprot", "arqos", "arvalid", "rready")
 
-
-def words_bytes(words):
-    return b"".join((w & WORD_MASK).to_bytes(4, "little") for w in words)
-
-
-def bytes_words(data):
-    return [int.from_bytes(data[i:i + 4], "little") for i in range(0, len(data), 4)]
-
-
-def status_fields(value):
-    return {
-        "IN_FREE": field(value, 0, 8),
-        "OUT_HELD": field(value, 8, 9),
-        "SOURCE": field(value, 24, 1),
-        "KEEP": field(value, 25, 1),
-        "PENDING": field(value, 26, 1),
-        "LBIST_BUSY": field(value, 27, 1),
-        "CREDIT_WAIT": field(value, 28, 1),
-    }
+def status_fields(status):
+    return {"IN_FREE": status.in_free, "OUT_HELD": status.out_held, "SOURCE": status.source, "KEEP": status.keep,
+            "PENDING": status.pending, "LBIST_BUSY": status.lbist_busy, "CREDIT_WAIT": status.credit_wait}
 
 
 def lbist_fields(value):
@@ -114,18 +77,10 @@ def drop_counters(host):
     return [field(host, 8 + 8 * cause, 8) for cause in range(6)]
 
 
-def flat(returned):
-    """Words and unknown masks of a list of returned packets, header to trailer."""
-    words, unknown = [], []
-    for entry in returned:
-        words += entry.words
-        unknown += entry.unknown
-    return words, unknown
-
-
 def stream_problems(label, expected, seen):
     """Differences of a returned word stream from the model's packets, as ScanBench reports them."""
-    words, unknown = flat(expected)
+    words = [word for entry in expected for word in entry.words]
+    unknown = [mask for entry in expected for mask in entry.unknown]
     problems = []
     for index, (word, mask) in enumerate(zip(words, unknown)):
         if index >= len(seen):
@@ -152,19 +107,17 @@ class PacketBench(ScanBench):
     def __init__(self, dut, seed=1, **kwargs):
         super().__init__(dut, seed=seed, **kwargs)
         self.axi_rng = random.Random(seed * 7331 + 17)
-        self.master = None
+        self.axi = None
         self.problems = []
-        # PKT_IN words since the start, handed to the master, and answered with OKAY
+        # PKT_IN words queued, handed to the port, and answered
         self.in_words = []
         self.in_issued = 0
         self.in_answered = 0
-        self.in_errors = []
+        self.in_bursts = []
         # words that the head took from bursts outside the writer
         self.taken_extra = 0
         self.write_mode = "random"
         self.write_wake = Event()
-        self.write_idle = Event()
-        self.write_idle.set()
         # PKT_OUT words read with OKAY, and the packets expected there
         self.kept = []
         self.kept_expected = []
@@ -172,93 +125,48 @@ class PacketBench(ScanBench):
         self.source = 0
         self.read_mode = None
         self.stalls = 0.0
+        self.write_stalls = 0.0
         self.read_wake = Event()
         self.reads_idle = Event()
         self.reads_idle.set()
         self.empty_beats = 0
-        self.w_log = None
-        self._w_task = None
         # pad words wait while PKT_IN is the source, so the pads are not waited for
         self.pads_waiting = False
 
     # setup
     async def start(self):
-        dut = self.dut
-        for name in AXI_INPUTS:
-            getattr(dut, f"axi_{name}").value = 0
-        dut.axi_en.value = 1
-        dut.axi_rst_n.value = 0
         for n in range(self.num_nodes):
             self.core(n).stuck.value = 0
+        if self.axi is None:
+            self.axi = AxiBench(self.dut)
         await super().start()
-        await FallingEdge(dut.clk)
-        dut.axi_rst_n.value = 1
-        if self.master is None:
-            self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
-            for channel in (self.master.write_if, self.master.read_if):
-                channel.log.setLevel("WARNING")
-            sink = self.master.read_if.r_channel
-            original = sink._recv
+        await self.axi.start()
+        cocotb.start_soon(self._writer())
+        cocotb.start_soon(self._reader())
 
-            def beat(item):
-                self._read_beat(item)
-                return original(item)
-
-            sink._recv = beat
-            cocotb.start_soon(self._writer())
-            cocotb.start_soon(self._reader())
-        await self.cycles(4)
-
-    def _read_beat(self, item):
-        if int(item.rid) != OUT_ID:
-            return
-        data = int(item.rdata)
-        if int(item.rresp) == AxiResp.OKAY:
-            self.kept.append(data)
-        else:
-            self.empty_beats += 1
-            if data:
-                self.problems.append(f"a PKT_OUT beat on an empty queue reads {data:08x}, not zero")
+    def check_port(self):
+        self.axi.check()
 
     # register access
     async def read_words(self, offset, count=1):
-        response = await self.master.read(offset, 4 * count, arid=REG_ID)
-        return bytes_words(response.data), response.resp
+        record = await self.axi.read(offset, count, arid=REG_ID)
+        return record.words, record.resp
 
-    async def read_reg(self, offset):
-        words, resp = await self.read_words(offset)
-        if resp != AxiResp.OKAY:
-            self.problems.append(f"read of {offset:#05x} answered {resp}")
-        return words[0]
-
-    async def write_words(self, offset, words, awid=REG_ID):
-        response = await self.master.write(offset, words_bytes(words), awid=awid)
-        return response.resp
+    async def in_taken(self):
+        return (await self.axi.in_taken()) & 0xFFFF
 
     async def update(self, segment, value):
-        """IMAGE written whole, then one UPDATE of segment; returns the worse of the two responses."""
-        image = [value >> (32 * i) & WORD_MASK for i in range(4)]
-        first = await self.write_words(IMAGE, image)
-        second = await self.write_words(UPDATE, [segment])
-        if AxiResp.OKAY != first or AxiResp.OKAY != second:
-            self.problems.append(f"UPDATE of segment {segment} with {value:x} answered {first}, {second}")
-        return second
+        """IMAGE written whole, then one UPDATE of segment."""
+        await self.axi.send_update(segment, value)
 
     async def view(self, segment):
-        count = -(-SEGMENT_BITS[segment] // 32)
-        words, resp = await self.read_words(VIEW + VIEW_STRIDE * segment, count)
-        if resp != AxiResp.OKAY:
-            self.problems.append(f"view of segment {segment} answered {resp}")
-        return sum(w << (32 * i) for i, w in enumerate(words))
+        return await self.axi.read_view(segment)
 
     async def status(self):
-        fields = status_fields(await self.read_reg(STATUS_REG))
+        fields = status_fields(await self.axi.status())
         if fields["OUT_HELD"] > RET_DEPTH or fields["IN_FREE"] > IN_DEPTH:
             self.problems.append(f"STATUS reads OUT_HELD {fields['OUT_HELD']} and IN_FREE {fields['IN_FREE']}")
         return fields
-
-    async def in_taken(self):
-        return (await self.read_reg(IN_TAKEN)) & 0xFFFF
 
     async def poll_status(self, name, value, timeout=20000, label=""):
         """Poll STATUS until a field reads value; fails after timeout cycles."""
@@ -286,13 +194,22 @@ class PacketBench(ScanBench):
         self.source = source
         self.keep = bool(source and keep)
 
+    def set_stalls(self, read=None, write=None):
+        """RREADY low and WVALID low in a cycle with these chances."""
+        self.stalls = self.stalls if read is None else read
+        self.write_stalls = self.write_stalls if write is None else write
+        self.axi.stalls(random.Random(self.axi_rng.getrandbits(32)), read=self.stalls, write=self.write_stalls)
+        if not self.stalls:
+            self.axi.read_if.r_channel.pause = False
+        if not self.write_stalls:
+            self.axi.write_if.w_channel.pause = False
+
     # PKT_IN
     def submit(self, words, model=True):
         """Queue words for PKT_IN and the packets that the model returns for them."""
         returned = self.model.feed(words) if model else []
         self.expect(returned)
         self.in_words += [w & WORD_MASK for w in words]
-        self.write_idle.clear()
         self.write_wake.set()
         return returned
 
@@ -307,77 +224,49 @@ class PacketBench(ScanBench):
     def _burst(self, remaining):
         rng = self.axi_rng
         if self.write_mode == "full":
-            count = min(remaining, WINDOW_WORDS)
-            return count, PKT_IN, AxiBurstType.INCR
+            return min(remaining, WINDOW_WORDS), PKT_IN, INCR
         count = min(remaining, rng.choice([rng.randint(1, 4), rng.randint(5, 40), rng.randint(41, WINDOW_WORDS)]))
         if rng.random() < 0.4:
-            return count, PKT_IN + 4 * rng.randrange(WINDOW_WORDS), AxiBurstType.FIXED
-        return count, PKT_IN + 4 * rng.randint(0, WINDOW_WORDS - count), AxiBurstType.INCR
+            return count, PKT_IN + 4 * rng.randrange(WINDOW_WORDS), FIXED
+        return count, PKT_IN + 4 * rng.randint(0, WINDOW_WORDS - count), INCR
+
+    def _answered(self, record, first):
+        if record.lost or record.resp != OKAY:
+            self.problems.append(f"PKT_IN burst of words {first} to {first + record.length - 1} answered "
+                                 f"{fr_axi.RESP_NAMES[None if record.lost else record.resp]}")
+        self.in_answered = first + record.length
 
     async def _writer(self):
         pending = deque()
         while True:
-            while self.in_issued < len(self.in_words) and len(pending) < 2:
+            if self.in_issued < len(self.in_words):
                 count, address, burst = self._burst(len(self.in_words) - self.in_issued)
                 words = self.in_words[self.in_issued:self.in_issued + count]
-                event = self.master.init_write(address, words_bytes(words), awid=IN_ID, burst=burst)
-                pending.append((event, self.in_issued, count))
+                record = await self.axi.write(address, words, burst=burst, awid=IN_ID, wait=False)
+                self.in_bursts.append(record)
+                pending.append((record, self.in_issued))
                 self.in_issued += count
-            if not pending:
-                self.write_idle.set()
+            while pending and (pending[0][0].ended.is_set() or len(pending) >= 2
+                               or self.in_issued == len(self.in_words)):
+                record, first = pending.popleft()
+                await self.axi.result(record)
+                self._answered(record, first)
+            if self.in_issued == len(self.in_words) and not pending:
                 self.write_wake.clear()
                 await self.write_wake.wait()
-                continue
-            self.write_wake.clear()
-            await First(pending[0][0].wait(), self.write_wake.wait())
-            while pending and pending[0][0].is_set():
-                event, first, count = pending.popleft()
-                if event.data.resp != AxiResp.OKAY:
-                    self.in_errors.append((first, count, event.data.resp))
-                    self.problems.append(f"PKT_IN burst of words {first} to {first + count - 1} answered "
-                                         f"{event.data.resp}")
-                self.in_answered = first + count
 
-    async def raw_write(self, address, words, strobes=None, burst=AxiBurstType.INCR, awid=IN_ID):
-        """One write burst with a strobe per beat, through the master's own channels; returns BRESP. The
-        writer task must be idle."""
-        assert self.in_issued == self.in_answered == len(self.in_words), "raw burst beside the writer"
-        strobes = strobes or [0xF] * len(words)
-        write = self.master.write_if
-        event = Event()
-        write.in_flight_operations += 1
-        write._idle.clear()
-        write.active_id[awid] += 1
-        write.tag_context_manager.start_cmd(awid, AxiWriteRespCmd(address, 4 * len(words), 2, len(words), 0,
-                                                                  [len(words)], event))
-        aw = write.aw_channel._transaction_obj()
-        aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, address, len(words) - 1, 2, int(burst)
-        aw.awlock, aw.awcache, aw.awprot, aw.awqos = 0, 3, 0, 0
-        await write.aw_channel.send(aw)
-        for index, (word, strobe) in enumerate(zip(words, strobes)):
-            beat = write.w_channel._transaction_obj()
-            beat.wdata, beat.wstrb, beat.wlast = word & WORD_MASK, strobe, int(index == len(words) - 1)
-            await write.w_channel.send(beat)
-        await event.wait()
-        return event.data.resp
-
-    async def burst(self, words, address=PKT_IN, burst=AxiBurstType.INCR):
-        """One PKT_IN burst outside the writer task; returns BRESP."""
-        return await self.raw_write(address, words, burst=burst)
+    async def burst(self, words, strobes=None, address=PKT_IN, burst=INCR):
+        """One PKT_IN burst outside the writer task, which must be idle; returns BRESP."""
+        assert self.in_answered == len(self.in_words), "PKT_IN burst beside the writer"
+        record = await self.axi.write(address, words, strobes, burst=burst, awid=IN_ID)
+        return None if record.lost else record.resp
 
     # PKT_OUT
     def set_read_mode(self, mode, stalls=0.0):
         """None stops reading, "random" reads bursts of random length with gaps, "every" keeps a read beat on
         offer every cycle. stalls is the chance that RREADY is low in a cycle."""
         self.read_mode = mode
-        self.stalls = stalls
-        sink = self.master.read_if.r_channel
-        if stalls:
-            rng = random.Random(self.axi_rng.getrandbits(32))
-            sink.set_pause_generator(iter(lambda: rng.random() < stalls, None))
-        else:
-            sink.clear_pause_generator()
-            sink.pause = False
+        self.set_stalls(read=stalls)
         self.read_wake.set()
 
     async def stop_reads(self):
@@ -385,35 +274,43 @@ class PacketBench(ScanBench):
         self.read_wake.set()
         await self.reads_idle.wait()
 
+    def _collect(self, record):
+        for beat in record.beats:
+            if beat.resp == OKAY:
+                self.kept.append(beat.data)
+            else:
+                self.empty_beats += 1
+                if beat.data:
+                    self.problems.append(f"a PKT_OUT beat on an empty queue reads {beat.data:08x}, not zero")
+
     async def _reader(self):
         rng = self.axi_rng
         pending = deque()
         while True:
             mode = self.read_mode
-            if mode is None or (mode == "random" and pending):
-                while pending:
-                    await pending.popleft().wait()
-                if self.read_mode is None:
-                    self.reads_idle.set()
-                    self.read_wake.clear()
-                    await self.read_wake.wait()
+            limit = 2 if mode == "every" else 1 if mode == "random" else 0
+            while len(pending) > limit or (pending and pending[0].ended.is_set()):
+                self._collect(await self.axi.result(pending.popleft()))
+            if mode is None:
+                self.reads_idle.set()
+                self.read_wake.clear()
+                await self.read_wake.wait()
                 continue
             self.reads_idle.clear()
-            if mode == "every":
-                while len(pending) < 2:
-                    pending.append(self.master.init_read(PKT_OUT, 4 * WINDOW_WORDS, arid=OUT_ID,
-                                                         burst=AxiBurstType.FIXED))
+            if len(pending) == limit:
                 self.read_wake.clear()
-                await First(pending[0].wait(), self.read_wake.wait())
-                while pending and pending[0].is_set():
-                    pending.popleft()
+                await First(pending[0].ended.wait(), self.read_wake.wait())
+                continue
+            if mode == "every":
+                pending.append(await self.axi.read(PKT_OUT, WINDOW_WORDS, burst=FIXED, arid=OUT_ID, wait=False))
                 continue
             count = rng.choice([1, rng.randint(2, 8), rng.randint(9, 40), rng.randint(41, WINDOW_WORDS)])
             if rng.random() < 0.5:
-                address, burst = PKT_OUT + 4 * rng.randrange(WINDOW_WORDS), AxiBurstType.FIXED
+                address, burst = PKT_OUT + 4 * rng.randrange(WINDOW_WORDS), FIXED
             else:
-                address, burst = PKT_OUT + 4 * rng.randint(0, WINDOW_WORDS - count), AxiBurstType.INCR
-            pending.append(self.master.init_read(address, 4 * count, arid=OUT_ID, burst=burst))
+                address, burst = PKT_OUT + 4 * rng.randint(0, WINDOW_WORDS - count), INCR
+            pending.append(await self.axi.read(address, count, burst=burst, arid=OUT_ID, wait=False))
+            self._collect(await self.axi.result(pending.popleft()))
             gap = rng.choice([0, 0, 1, 2, 5, 20, 60])
             if gap:
                 await self.cycles(gap)
@@ -453,6 +350,7 @@ class PacketBench(ScanBench):
         if problems:
             self.dump()
         assert not problems, "PKT_OUT differs from the model:\n  " + "\n  ".join(problems[:12])
+        self.check_port()
 
     @property
     def taken(self):
@@ -470,21 +368,16 @@ class PacketBench(ScanBench):
         if seen != self.taken & 0xFFFF:
             self.problems.append(f"{label}: IN_TAKEN reads {seen}, expected {self.taken & 0xFFFF}")
 
-    # PKT_IN efficiency at the head
-    def log_writes(self):
-        """Log the cycle of every W handshake from now on."""
-        self.w_log = []
-        if self._w_task is None:
-            self._w_task = cocotb.start_soon(self._w_monitor())
-
-    async def _w_monitor(self):
-        dut = self.dut
-        pads = self.pads
-        while True:
-            await RisingEdge(dut.clk)
-            if dut.axi_wvalid.value == 1 and dut.axi_wready.value == 1 and self.w_log is not None:
-                self.w_log.append(int(pads.cycle.value))
-
+    def write_cycles(self, first):
+        """W handshake cycles of PKT_IN words first onwards, from the bench's per-beat log."""
+        cycles = []
+        position = 0
+        for record in self.in_bursts:
+            end = position + record.length
+            if end > first:
+                cycles += record.w_cycles[max(0, first - position):]
+            position = end
+        return cycles
 
     async def long_pause(self, cycles, label):
         """Stop reading PKT_OUT for cycles cycles while the writer goes on. Returns the words not yet taken at
@@ -657,7 +550,6 @@ async def test_compare_full_rate(dut):
             configs = random_configs(rng, bench.num_nodes, True, rng.choice(frame_ranges(bench.num_nodes)))
         plan = make_plan(model, rng, configs, rng.randint(3, 5), True, fail_chance=0.6 if number % 2 else 0.0)
         bench.submit(packet(CLEAR))
-        bench.log_writes()
         first = len(bench.in_words)
         for item in plan.items:
             bench.submit(item.words)
@@ -668,9 +560,8 @@ async def test_compare_full_rate(dut):
                                       f"OUT_HELD {fields['OUT_HELD']} while PKT_IN streams")
             await bench.cycles(50)
         await bench.quiet(timeout=40000)
-        log = bench.w_log
-        bench.w_log = None
-        span = log[len(bench.in_words) - first - 1] - log[0] + 1
+        log = bench.write_cycles(first)
+        span = log[-1] - log[0] + 1
         failing = sorted(n for n, node in enumerate(model.nodes) if node.fail)
         fails += bool(failing)
         dut._log.info(f"set {number}: {len(bench.in_words) - first} words in {span} cycles, failing nodes {failing}, "
@@ -685,7 +576,7 @@ async def test_compare_full_rate(dut):
         await bench.stop_reads()
         await bench.select(1, 0)
         data, resp = await bench.read_words(PKT_OUT)
-        if resp != AxiResp.SLVERR or data != [0]:
+        if resp != SLVERR or data != [0]:
             bench.problems.append(f"set {number}: a PKT_OUT read with KEEP 0 answers {resp} with {data}")
     if not fails:
         bench.problems.append("stimulus: no set ends with a failing node")
@@ -807,15 +698,13 @@ async def credit_probe(bench, label):
     bench.submit(model.config_packet(configs))
     bench.submit(model.mask_packet(x_free_masks(model)))
     await bench.quiet()
-    bench.log_writes()
     first = len(bench.in_words)
     for words in [model.random_pattern(rng, FLAG_CAPTURE) for _ in range(3)]:
         bench.submit(words)
     last = len(bench.in_words) - 1
     bench.submit(model.flush_packet())
     await bench.quiet(timeout=40000)
-    log = bench.w_log
-    bench.w_log = None
+    log = bench.write_cycles(first)
     span = log[last - first] - log[0] + 1
     await bench.stop_reads()
     bench.submit(model.random_pattern(rng, FLAG_CAPTURE))
@@ -974,7 +863,7 @@ async def test_source_to_pads(dut):
     cut = await bench.burst(words[split:])
     await bench.poll_status("SOURCE", 0, label="SOURCE 0 behind the PATTERN")
     taken = (await bench.in_taken() - base) % 65536
-    if (response, cut, taken) != (AxiResp.OKAY, AxiResp.SLVERR, len(packets[0])):
+    if (response, cut, taken) != (OKAY, SLVERR, len(packets[0])):
         problems.append(f"split PATTERN of {len(packets[0])} words: bursts answered {response} and {cut}, IN_TAKEN "
                         f"grew by {taken}; expected OKAY, SLVERR and the PATTERN")
     bench.taken_extra += taken
@@ -987,18 +876,15 @@ async def test_source_to_pads(dut):
     assert not problems, "\n  ".join(problems[:16])
 
 
-async def slow_burst(bench, rng, words, hold=0.95):
+async def slow_burst(bench, words, hold=0.95):
     """A PKT_IN burst whose W beats come about one in 1 / (1 - hold) cycles, started as a task."""
-    channel = bench.master.write_if.w_channel
-    channel.set_pause_generator(iter(lambda: rng.random() < hold, None))
-    task = cocotb.start_soon(bench.burst(words))
-    return task
+    bench.set_stalls(write=hold)
+    return cocotb.start_soon(bench.burst(words))
 
 
 async def end_slow_burst(bench, task):
     response = await task
-    bench.master.write_if.w_channel.clear_pause_generator()
-    bench.master.write_if.w_channel.pause = False
+    bench.set_stalls(write=0.0)
     return response
 
 
@@ -1034,14 +920,14 @@ async def test_source_to_pads_tap(dut):
     packets = burst_packets(model, rng)
     words = concat(packets)
     base = await bench.in_taken()
-    task = await slow_burst(bench, rng, words)
+    task = await slow_burst(bench, words)
     await bench.cycles(600)
     await jtag.segnet({SEG_HOST: 1 << HOST_KEEP}, next_open=0)
     response = await end_slow_burst(bench, task)
     await bench.poll_status("SOURCE", 0, label="SOURCE 0 from the TAP")
     taken = (await bench.in_taken() - base) % 65536
     ends = boundaries(packets)
-    if response != AxiResp.SLVERR or taken not in ends[1:-1]:
+    if response != SLVERR or taken not in ends[1:-1]:
         problems.append(f"TAP write of SOURCE 0 in a burst of {len(words)} words: answered {response}, IN_TAKEN grew "
                         f"by {taken}; expected SLVERR and one of the inner packet ends {ends[1:-1]}")
     dut._log.info(f"burst of {len(packets)} packets cut after {taken} words")
@@ -1098,7 +984,7 @@ async def test_cut_lbist(dut):
         await bench.poll_status("IN_FREE", IN_DEPTH, label=f"{case}: first part of the PATTERN")
         seed = rng.getrandbits(64) | 1
         patterns = rng.randint(1, 3)
-        scratch = copy.deepcopy(model)
+        scratch = quick_copy(model)
         scratch.feed(packets[0])
         expected = expected_signature(scratch, seed, patterns)
         await start_pending(bench, seed, patterns, expected, case)
@@ -1106,7 +992,7 @@ async def test_cut_lbist(dut):
         view = await bench.lbist_done(run_timeout(scratch, patterns) + 4000, case)
         taken = (await bench.in_taken() - base) % 65536
         fields = await bench.status()
-        want = (AxiResp.OKAY, AxiResp.OKAY if tail_words else AxiResp.SLVERR, len(packets[0]), IN_DEPTH)
+        want = (OKAY, OKAY if tail_words else SLVERR, len(packets[0]), IN_DEPTH)
         if (response, cut, taken, fields["IN_FREE"]) != want:
             problems.append(f"{case}: bursts answered {response} and {cut}, IN_TAKEN grew by {taken}, IN_FREE "
                             f"{fields['IN_FREE']}; expected {want}")
@@ -1143,14 +1029,14 @@ async def test_cut_lbist_tap(dut):
     patterns = 2
     expected = expected_signature(model, seed, patterns)
     base = await bench.in_taken()
-    task = await slow_burst(bench, rng, words)
+    task = await slow_burst(bench, words)
     await bench.cycles(600)
     await jtag.segnet({SEG_LBIST: lbist_value(patterns, seed, expected, start=True)}, next_open=0)
     response = await end_slow_burst(bench, task)
     view = await bench.lbist_done(run_timeout(model, patterns) + 8000, "TAP START")
     taken = (await bench.in_taken() - base) % 65536
     ends = boundaries(packets)
-    if response != AxiResp.SLVERR or taken not in ends[1:-1]:
+    if response != SLVERR or taken not in ends[1:-1]:
         problems.append(f"TAP START in a burst of {len(words)} words: answered {response}, IN_TAKEN grew by {taken}; "
                         f"expected SLVERR and one of the inner packet ends {ends[1:-1]}")
     dut._log.info(f"burst of {len(packets)} packets cut after {taken} words")
@@ -1188,10 +1074,10 @@ async def test_cut_strobe(dut):
         strobes = [0xF] * len(words)
         strobes[at] = strobe
         base = await bench.in_taken()
-        response = await bench.raw_write(PKT_IN, words, strobes)
+        response = await bench.burst(words, strobes)
         taken = (await bench.in_taken() - base) % 65536
         fields = await bench.status()
-        if response != AxiResp.SLVERR or taken > at or fields["IN_FREE"] != IN_DEPTH:
+        if response != SLVERR or taken > at or fields["IN_FREE"] != IN_DEPTH:
             problems.append(f"strobe {strobe:x} {case} (beat {at}): answered {response}, IN_TAKEN grew by {taken}, "
                             f"IN_FREE {fields['IN_FREE']}; expected SLVERR, at most {at} and {IN_DEPTH}")
         dut._log.info(f"strobe {strobe:x} {case} at beat {at}: {taken} words taken")
@@ -1251,7 +1137,7 @@ async def test_keep_start(dut):
     await host_checks(bench, "after the run")
     await bench.stop_reads()
     data, resp = await bench.read_words(PKT_OUT)
-    if resp != AxiResp.SLVERR or data != [0]:
+    if resp != SLVERR or data != [0]:
         problems.append(f"a PKT_OUT read after the run answers {resp} with {data}")
     assert not problems, "\n  ".join(problems[:16])
 
@@ -1281,7 +1167,6 @@ async def test_efficiency(dut):
             submit(model.config_packet(configs))
             submit(model.mask_packet(x_free_masks(model)))
             await bench.quiet()
-            bench.log_writes()
             first_word = len(bench.in_words)
             first_pattern = len(bench.accepted) + len(bench.queue)
             for _ in range(EFFICIENCY_PATTERNS):
@@ -1291,8 +1176,7 @@ async def test_efficiency(dut):
             submit(model.flush_packet())
             await bench.quiet(timeout=40000)
             bench.check_cores()
-            log = bench.w_log
-            bench.w_log = None
+            log = bench.write_cycles(first_word)
             bits = EFFICIENCY_PATTERNS * model.geometry.payload_bits()
             record["frame"] = model.geometry.frame
             if source:
