@@ -867,7 +867,7 @@ async def test_source_to_pads(dut):
         problems.append(f"split PATTERN of {len(packets[0])} words: bursts answered {response} and {cut}, IN_TAKEN "
                         f"grew by {taken}; expected OKAY, SLVERR and the PATTERN")
     bench.taken_extra += taken
-    bench.expect(model.feed(words[:taken]))
+    bench.expect(model.feed(words[:taken]), kept=True)
     bench.applied(0, 1)
     bench.submit_pads(words[taken:])
     await bench.quiet()
@@ -932,7 +932,7 @@ async def test_source_to_pads_tap(dut):
                         f"by {taken}; expected SLVERR and one of the inner packet ends {ends[1:-1]}")
     dut._log.info(f"burst of {len(packets)} packets cut after {taken} words")
     bench.taken_extra += taken
-    bench.expect(model.feed(words[:taken]))
+    bench.expect(model.feed(words[:taken]), kept=True)
     bench.applied(0, 1)
     bench.submit_pads(words[taken:])
     await bench.quiet()
@@ -1102,12 +1102,23 @@ async def test_keep_start(dut):
     model = bench.model
     problems = bench.problems
     await bench.select(1, 1)
-    configs = [normal(rng.randint(4, 16), rng.randint(16, 18), rng.randint(0, 3)) for _ in range(bench.num_nodes)]
+    bench.write_mode = "full"
+    # The returned CONFIG and the MASK words that the credit lets through fill PKT_OUT. The rest of the
+    # MASK must fit the PKT_IN queue, or its burst would hold the write channel and START could not be sent,
+    # so the MASK is two words longer than the room that the CONFIG leaves.
+    config_words = bench.num_nodes + 2
+    enabled = (RET_DEPTH - config_words) // 2
+    nodes = sorted(rng.sample(range(bench.num_nodes), enabled))
+    configs = [normal(rng.randint(4, 16), rng.randint(16, 18), rng.randint(0, 3)) if n in nodes else DISABLED
+               for n in range(bench.num_nodes)]
     bench.submit(model.config_packet(configs))
     bench.submit(model.mask_packet(x_free_masks(model)))
-    returned = sum(len(p.words) for p in bench.kept_expected)
-    if returned <= RET_DEPTH + bench.num_nodes:
-        problems.append(f"stimulus: CONFIG and MASK return {returned} words, too few to fill PKT_OUT")
+    rest = 2 * enabled + 2 - (RET_DEPTH - config_words)
+    if not 0 < rest <= IN_DEPTH:
+        problems.append(f"stimulus: {rest} MASK words left behind PKT_OUT, expected 1 to {IN_DEPTH}")
+    if not await bench._wait_for(lambda: bench.in_answered == len(bench.in_words), 4000):
+        raise AssertionError(f"the CONFIG and MASK bursts are not answered with PKT_OUT unread and {rest} MASK "
+                             f"words left; START could not be written")
     await bench.poll_status("CREDIT_WAIT", 1, label="CONFIG and MASK with PKT_OUT unread")
     seed = rng.getrandbits(64) | 1
     patterns = 3
