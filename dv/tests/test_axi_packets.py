@@ -5,14 +5,14 @@ from collections import deque
 
 import cocotb
 import pytest
-from cocotb.triggers import Event, FallingEdge, First, RisingEdge
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 
 import fr_axi
 from fr_axi import (
     FIXED, HOST_CREDIT_WAIT, HOST_KEEP, HOST_KEEP_ACTIVE, HOST_PENDING, HOST_SOURCE, HOST_SOURCE_ACTIVE, IN_DEPTH,
     INCR, OKAY, PKT_IN, PKT_OUT, RET_DEPTH, SEG_CAP, SEG_HOST, SEG_LBIST, SEG_TOP, SLVERR, AxiBench)
 from fr_jtag import FrJtag, field, lbist_value, set_field
-from fr_pads import NUM_DOMAINS, ScanBench, build_path, run_cocotb
+from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, build_path, run_cocotb
 from fr_scan_stimulus import x_free_masks
 from fr_scan_stress import WATCHDOG, Stress, frame_ranges, make_plan, quick_copy, random_configs
 from model.fr_lbist_model import expected_signature, run
@@ -122,6 +122,7 @@ class PacketBench(ScanBench):
         self.kept = []
         self.kept_expected = []
         self.keep = False
+        self.keep_active = 0
         self.source = 0
         self.read_mode = None
         self.stalls = 0.0
@@ -192,6 +193,8 @@ class PacketBench(ScanBench):
     def applied(self, source, keep):
         """SOURCE and KEEP are in effect from here on."""
         self.source = source
+        self.keep_active = keep
+        # returned words go to PKT_OUT only while both are in effect
         self.keep = bool(source and keep)
 
     def set_stalls(self, read=None, write=None):
@@ -335,12 +338,15 @@ class PacketBench(ScanBench):
         await self.poll_status("IN_FREE", IN_DEPTH, timeout, "PKT_IN queue not taken")
 
     async def wait_returned(self, timeout=4000):
-        total = sum(len(p.words) for p in self.expected)
-        self.pads.rx_target.value = self._rx_base + total
+        """Wait until every expected word has returned on the pads and, while reads go on, in PKT_OUT, at
+        most timeout cycles each; then compare both streams."""
+        target = self._rx_base + sum(len(p.words) for p in self.expected)
         await RisingEdge(self.dut.clk)
-        await self._until(self.pads.rx_reached, timeout)
+        end = self.cycle + timeout
+        while int(self.pads.rx_count.value) < target and self.cycle < end:
+            await First(self.pads.rx_count.value_change, Timer((end - self.cycle) * CLK_PS, unit="ps"))
         kept = sum(len(p.words) for p in self.kept_expected)
-        if kept and self.read_mode is not None:
+        if self.read_mode is not None:
             await self._wait_for(lambda: len(self.kept) >= kept, timeout)
         self.check_returned()
 
@@ -360,7 +366,7 @@ class PacketBench(ScanBench):
     async def check_idle_registers(self, label):
         """With the stream quiet: PKT_IN empty, PKT_OUT empty, no credit wait, IN_TAKEN as counted."""
         fields = await self.status()
-        want = {"IN_FREE": IN_DEPTH, "OUT_HELD": 0, "CREDIT_WAIT": 0, "SOURCE": self.source, "KEEP": int(self.keep)}
+        want = {"IN_FREE": IN_DEPTH, "OUT_HELD": 0, "CREDIT_WAIT": 0, "SOURCE": self.source, "KEEP": self.keep_active}
         for name, value in want.items():
             if fields[name] != value:
                 self.problems.append(f"{label}: STATUS {name} reads {fields[name]}, expected {value}")
@@ -461,7 +467,7 @@ async def host_checks(bench, label, top=None, host=None):
         ("host RESYNC", field(host, HOST_RESYNC, 1), int(model.resync)),
         ("host PENDING", field(host, HOST_PENDING, 1), 0),
         ("host SOURCE_ACTIVE", field(host, HOST_SOURCE_ACTIVE, 1), bench.source),
-        ("host KEEP_ACTIVE", field(host, HOST_KEEP_ACTIVE, 1), int(bench.keep)),
+        ("host KEEP_ACTIVE", field(host, HOST_KEEP_ACTIVE, 1), bench.keep_active),
         ("host CREDIT_WAIT", field(host, HOST_CREDIT_WAIT, 1), 0),
         ("top SCAN_FAIL", field(top, TOP_SCAN_FAIL, 1), int(fail)),
         ("top CAP_FAULT", field(top, TOP_CAP_FAULT, 1), 0),
@@ -923,6 +929,8 @@ async def test_source_to_pads_tap(dut):
     task = await slow_burst(bench, words)
     await bench.cycles(600)
     await jtag.segnet({SEG_HOST: 1 << HOST_KEEP}, next_open=0)
+    # the update crosses on TCK edges
+    await jtag.idle(16)
     response = await end_slow_burst(bench, task)
     await bench.poll_status("SOURCE", 0, label="SOURCE 0 from the TAP")
     taken = (await bench.in_taken() - base) % 65536
@@ -1032,6 +1040,7 @@ async def test_cut_lbist_tap(dut):
     task = await slow_burst(bench, words)
     await bench.cycles(600)
     await jtag.segnet({SEG_LBIST: lbist_value(patterns, seed, expected, start=True)}, next_open=0)
+    await jtag.idle(16)
     response = await end_slow_burst(bench, task)
     view = await bench.lbist_done(run_timeout(model, patterns) + 8000, "TAP START")
     taken = (await bench.in_taken() - base) % 65536
