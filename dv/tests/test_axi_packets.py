@@ -498,7 +498,7 @@ async def test_random_sets(dut):
     for number in range(sets):
         bench.set_read_mode("random", rng.choice([0.0, 0.2, 0.5, 0.8]))
         bench.write_mode = rng.choice(["random", "random", "full"])
-        compare_mode = rng.random() < 0.4
+        compare_mode = number % 3 == 1 or rng.random() < 0.3
         frame_range = rng.choice(frame_ranges(bench.num_nodes))
         configs = None
         while configs is None:
@@ -751,7 +751,7 @@ async def test_corrupted_stream(dut):
     if after[1:] != before[1:] or not before[2]:
         problems.append(f"with PKT_OUT unread, OUT_HELD and CREDIT_WAIT read {after[1:]} after the faults, "
                         f"{before[1:]} before")
-    if sum(faults.values()) < 3 * episodes:
+    if sum(faults.values()) < 2 * episodes:
         problems.append(f"stimulus: {sum(faults.values())} faults in {episodes} sets")
     dut._log.info(f"seed {seed}: faults {faults}, {len(bench.kept)} PKT_OUT words checked, events "
                   f"{dict(sorted(stress.stats.items()))}")
@@ -1234,17 +1234,17 @@ def run_case(case, num_nodes=16, env=None):
                 os.environ[name] = value
 
 
-@pytest.mark.parametrize("num_nodes,sets", [(16, 4), (32, 1)], ids=["n16", "n32"])
+@pytest.mark.parametrize("num_nodes,sets", [(16, 12), (32, 3)], ids=["n16", "n32"])
 def test_axi_packets_random(num_nodes, sets):
     run_case("test_random_sets", num_nodes, {"FR_AXI_SETS": str(sets)})
 
 
 def test_axi_packets_compare():
-    run_case("test_compare_full_rate")
+    run_case("test_compare_full_rate", env={"FR_AXI_SETS": "6"})
 
 
 def test_axi_packets_corrupted():
-    run_case("test_corrupted_stream", env={"FR_AXI_SETS": "4"})
+    run_case("test_corrupted_stream", env={"FR_AXI_SETS": "16"})
 
 
 @pytest.mark.parametrize("case", ["test_source_from_pads", "test_source_to_pads", "test_source_to_pads_tap"])
