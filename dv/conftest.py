@@ -28,6 +28,9 @@ GROUP_SECONDS = {
     "tb_n16_compare2": 40,
     "tb_n16_compare3": 40,
     "tb_n16_compare4": 40,
+    "tb_n16_axi": 90,
+    "tb_n16_axi_efficiency": 170,
+    "tb_n32": 150,
     "tb_n2_lbist": 60,
     "tb_n16_lbist": 60,
     "tb_wrap_lbist": 30,
@@ -105,9 +108,12 @@ def _build_group(item):
     if name == "test_scan_nocmp":
         return "tb_nocmp_n16"
     if name == "test_axi_packets":
-        # beside the other 16-node groups on the shared build; the 32-node set has a build of its own
-        nodes = item.callspec.params.get("num_nodes", 16) if hasattr(item, "callspec") else 16
-        return f"tb_n{nodes}_axi" if nodes == 16 else f"tb_n{nodes}"
+        # beside the other 16-node groups on the shared build, the efficiency seeds on a worker of their
+        # own; the 32-node sets have a build of their own
+        nodes = param.get("num_nodes", 16)
+        if nodes != 16:
+            return f"tb_n{nodes}"
+        return "tb_n16_axi_efficiency" if item.originalname == "test_axi_packets_efficiency" else "tb_n16_axi"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:

@@ -145,9 +145,6 @@ class PacketBench(ScanBench):
         cocotb.start_soon(self._writer())
         cocotb.start_soon(self._reader())
 
-    def check_port(self):
-        self.axi.check()
-
     # register access
     async def read_words(self, offset, count=1):
         record = await self.axi.read(offset, count, arid=REG_ID)
@@ -181,14 +178,12 @@ class PacketBench(ScanBench):
                                      f"({fields})")
             await self.cycles(16)
 
-    async def select(self, source, keep, actions=0, wait=True):
+    async def select(self, source, keep):
         """A host update with SOURCE and KEEP, and the wait until STATUS shows them in effect."""
-        await self.update(SEG_HOST, actions | source << HOST_SOURCE | keep << HOST_KEEP)
-        if wait:
-            await self.poll_status("SOURCE", source, label=f"SOURCE {source}")
-            fields = await self.poll_status("KEEP", keep, label=f"KEEP {keep}")
-            self.applied(source, keep)
-            return fields
+        await self.update(SEG_HOST, source << HOST_SOURCE | keep << HOST_KEEP)
+        await self.poll_status("SOURCE", source, label=f"SOURCE {source}")
+        await self.poll_status("KEEP", keep, label=f"KEEP {keep}")
+        self.applied(source, keep)
 
     def applied(self, source, keep):
         """SOURCE and KEEP are in effect from here on."""
@@ -356,7 +351,7 @@ class PacketBench(ScanBench):
         if problems:
             self.dump()
         assert not problems, "PKT_OUT differs from the model:\n  " + "\n  ".join(problems[:12])
-        self.check_port()
+        self.axi.check()
 
     @property
     def taken(self):
@@ -455,11 +450,11 @@ def lbist_configs(rng, num_nodes, shifts=(16, 18)):
     return configs
 
 
-async def host_checks(bench, label, top=None, host=None):
+async def host_checks(bench, label):
     """Head state, drop counters, fail status and the packet path in the segment views against the model."""
     model = bench.model
-    top = await bench.view(SEG_TOP) if top is None else top
-    host = await bench.view(SEG_HOST) if host is None else host
+    top = await bench.view(SEG_TOP)
+    host = await bench.view(SEG_HOST)
     fail = any(node.fail for node in model.nodes)
     checks = [
         ("drop counters", drop_counters(host), model.counters),
@@ -1166,8 +1161,9 @@ async def test_keep_start(dut):
 async def test_efficiency(dut):
     """Bus efficiency at the head on the top-level efficiency pattern set, from the pads and from PKT_IN with a
     write beat every cycle, with KEEP and a read every cycle and without KEEP. Each PKT_IN figure counts from
-    the W beat of the first PATTERN header to the beat four words past the last trailer, since the head takes
-    a word at most four beats after it was written, and must be within one point of the pad figure."""
+    the W beat of the first PATTERN header to the beat four words past the last trailer: the PKT_IN queue
+    holds four words, so the head has taken a word by the time the beat four words behind it is accepted.
+    Each must be within one point of the pad figure."""
     bench = PacketBench(dut, seed=1)
     await bench.start()
     model = bench.model
