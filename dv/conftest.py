@@ -29,6 +29,9 @@ GROUP_SECONDS = {
     "tb_n16_compare2": 40,
     "tb_n16_compare3": 40,
     "tb_n16_compare4": 40,
+    "tb_n16_axi": 90,
+    "tb_n16_axi_efficiency": 170,
+    "tb_n32": 150,
     "tb_n2_lbist": 60,
     "tb_n16_lbist": 60,
     "tb_wrap_lbist": 30,
@@ -107,6 +110,13 @@ def _build_group(item):
             return "tb_wrap_lbist" if split else "test_wrap_top"
     if name == "test_scan_nocmp":
         return "tb_nocmp_n16"
+    if name == "test_axi_packets":
+        # beside the other 16-node groups on the shared build, the efficiency seeds on a worker of their
+        # own; the 32-node sets have a build of their own
+        nodes = param.get("num_nodes", 16)
+        if nodes != 16:
+            return f"tb_n{nodes}"
+        return "tb_n16_axi_efficiency" if item.originalname == "test_axi_packets_efficiency" else "tb_n16_axi"
     if name == "test_scan_efficiency":
         return "tb_nocmp_n16" if item.originalname == "test_scan_efficiency_nocmp" else "tb_n16"
     if item.originalname == "test_coverage_loss_top" and not split:
