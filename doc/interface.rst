@@ -2361,10 +2361,12 @@ that filled it has already had its OKAY). A host or capture update that
 leaves SOURCE at 1 is no cut, and the queued words go on after it. After a
 cut, software reads IN_TAKEN and sends again from the first word that the
 head did not take, so no word is lost or taken twice. For example, software
-sends a 200-word PATTERN and then a CONFIG in one 256-beat burst and writes
-SOURCE 0 by UPDATE during the burst. The head finishes the PATTERN, the pads
-stop at its trailer, the next words wait in the queue, and the quiet point
-changes SOURCE and cuts the burst. IN_TAKEN has grown by 202 (header,
+sends a 200-word PATTERN and then a CONFIG in one 256-beat burst, and a
+SOURCE change to 0 written through the TAP reaches the ``clk`` side during
+the burst (an UPDATE cannot, because the port takes one write burst at a
+time). The head finishes the PATTERN, the queue stops at its trailer, the
+next words wait in the queue, and the quiet point changes SOURCE and cuts the
+burst. IN_TAKEN has grown by 202 (header,
 payload and trailer), and the CONFIG is sent again, from the pads or from
 PKT_IN once SOURCE is 1 again.
 
@@ -2391,7 +2393,9 @@ PENDING, DONE or STATUS change. The credit can hold the head in the middle of
 a packet, and every quiet point needs a packet boundary with the ring empty.
 For example, software that sends a CONFIG, a MASK and a START with KEEP at 1
 and then polls LBIST PENDING without reading PKT_OUT waits for ever once
-PKT_OUT is full. CREDIT_WAIT reads 1 while it waits, and the run is granted
+PKT_OUT is full. When the words still to send do not fit the PKT_IN queue, the
+PKT_IN burst itself then holds WREADY low, and the START write is never
+accepted. CREDIT_WAIT reads 1 while it waits, and the run is granted
 once PKT_OUT has been read. STATUS gives IN_FREE and OUT_HELD for writing and
 reading in chunks that fit.
 
