@@ -947,6 +947,75 @@ register model. Its write fields must read back, START is sent only with
 PATTERNS or SEED at zero so that it is refused as it arrives, ABORT and field
 writes clear REFUSED, and ``sts_lbist_busy`` and ``sts_lbist_fail`` stay low.
 
+AXI access
+~~~~~~~~~~
+
+The AXI tests drive the port with the cocotbext-axi master through the bench
+in ``dv/tests/fr_axi.py``. The bench issues every burst on the master's own
+channels, so that it can give each beat its own strobes and see each beat's
+response, and it checks BID, RID, RLAST, that no response comes with no burst
+outstanding and that no VALID or READY is high during ``axi_rst_n``. The
+testbench tops pass the AXI inputs to ``fr_top`` only once a test attaches
+the bench (``axi_attach``), so every other test sees the port idle and in
+reset. The register map model (``dv/model/fr_axi_model.py``) gives the
+outcome of any burst beat by beat, the image, the value an UPDATE sends, the
+STATUS word, the SOURCE and KEEP shadows, the PKT_IN refusals, cuts and
+IN_TAKEN, and PKT_OUT as a queue of the words that the scan model returns.
+``fr_axi_chk`` asserts the AXI rules at the port (VALID and payload held
+until READY, one B per burst after its last beat, RLAST, IDs echoed, no
+handshake in reset), PKT_OUT never written when full, update pulses at least
+UPD_GAP apart and the TAP slot never overrun, and ``fr_host_chk`` asserts the
+credit and, per returned packet, pad words out at most ring words in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``test_axi_unit``
+     - ``fr_axi`` alone with a modelled head: every register and SLVERR case,
+       image strobes, UPDATE spacing, the TAP slot and a tie, the response
+       delay, PKT_IN flow under ready patterns, the three cuts with 2,000
+       words resent from IN_TAKEN, PKT_OUT fill, stalls and empty reads (also
+       at RET_DEPTH 5), ``rst_n`` and ``axi_rst_n`` alone in mid-burst and the
+       first cycle after each
+   * - ``test_axi_access``
+     - the register map on the 2-node build: ID, STATUS, IMAGE under random
+       strobes and bursts, register bursts with a failing beat in the middle,
+       exclusive access, every view against a TAP capture, every SLVERR case
+       followed by the state read back unchanged, ``axi_en`` low and falling
+       inside a burst; in-field flows with ``trst_n`` low throughout (CONFIG
+       and MASK from PKT_IN, LBIST PASS and the model's failing signature with
+       a stuck capture term, an MBIST run with a memory fault, the BIRA view, a
+       fuse PROGRAM and reloads by ``rst_n`` and by RELOAD); ``rst_n`` alone in
+       mid-burst (read, write and UPDATE) followed by an access on the same
+       ID, ``axi_rst_n`` alone in mid-burst, the image cleared at power-up,
+       the first access after each reset, ``trst_n`` alone during AXI
+       traffic; the LBIST flow in the no-compare, reload-only and no-row
+       builds
+   * - ``test_axi_packets``
+     - random pattern sets from PKT_IN with KEEP on 16 and 32 nodes under read
+       stalls and long read pauses (CREDIT_WAIT seen), every word compared in
+       PKT_OUT and on ``out_data``; compare-mode sets with KEEP off at full
+       rate; corrupted packets in long streams and a full-rate stretch before
+       and after them; SOURCE changes with pad traffic and with PKT_IN
+       traffic in mid-packet; cuts by a grant (also of an idle queue), by a
+       TAP START during a burst and by partial strobes, each resent from
+       IN_TAKEN; the KEEP, CONFIG, MASK and START sequence of design review
+       A5; the bus efficiency from PKT_IN on the efficiency seeds
+   * - ``test_axi_updates``
+     - back-to-back UPDATEs to all seven segments with view reads beside them,
+       refusals while MBIST or the reload runs; a read whose address
+       handshake lands in the cycle of each UPDATE's B handshake; a TAP update
+       and an AXI UPDATE swept across the crossing, on the capture segment and
+       with two UPDATEs to MBIST around a TAP update inside the gap; read-back
+       scans and an AXI read-modify-write of the host segment while a SOURCE
+       change is pending
+   * - ``test_upd_units``
+     - ``fr_cap``, ``fr_mbist``, ``fr_fuse`` and ``fr_lbist`` on one update
+       bus with pulses exactly UPD_GAP apart, every view checked in the
+       fourth cycle after each pulse against small models
+
 Coverage
 --------
 
@@ -1067,6 +1136,25 @@ unit's ports.
    * - ``cov_lbist_cap_fault_in_run``
      - ``fr_lbist``
      - CAP_FAULT is set while a run goes on
+   * - ``cov_update_response``, ``cov_write_refused``
+     - ``fr_axi``
+     - an UPDATE is answered, and a write burst is refused whole
+   * - ``cov_tap_into_slot``, ``cov_tap_and_update_tie``,
+       ``cov_slot_ahead_of_update``
+     - ``fr_axi``
+     - a TAP update waits in the slot, meets an UPDATE in one cycle, and goes
+       ahead of a waiting UPDATE
+   * - ``cov_cut_in_burst``, ``cov_strobe_cut``
+     - ``fr_axi``
+     - a grant or source change cuts a PKT_IN burst, and a beat with partial
+       strobes cuts one
+   * - ``cov_in_full_stall``, ``cov_out_full``, ``cov_out_empty_read``
+     - ``fr_axi``
+     - PKT_IN holds WREADY low when full, PKT_OUT fills, and a read beat meets
+       an empty PKT_OUT
+   * - ``cov_core_reset_in_write``, ``cov_core_reset_in_read``
+     - ``fr_axi``
+     - ``rst_n`` falls inside a write and a read burst
 
 Mutants
 -------
