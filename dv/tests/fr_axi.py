@@ -170,9 +170,10 @@ class AxiBench:
         self.timeout = timeout
         dut.axi_rst_n.value = Immediate(0)
         dut.axi_en.value = Immediate(0)
-        # the testbench tops hold fr_top's AXI inputs idle until a master is attached
+        # The testbench tops hold fr_top's AXI inputs idle until a master is attached. The attach is
+        # written after the first time step, because the testbench's own initial value is set at time 0.
         if hasattr(dut, "axi_attach"):
-            dut.axi_attach.value = Immediate(1)
+            cocotb.start_soon(self._attach())
         # the master and its channels log every burst and reset edge at INFO
         logging.getLogger(f"cocotb.{dut._name}.axi").setLevel(logging.WARNING)
         self.master = AxiMaster(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.axi_rst_n, reset_active_level=False)
@@ -199,6 +200,12 @@ class AxiBench:
     @property
     def cycle(self):
         return int(self.dut.cycle.value)
+
+    async def _attach(self):
+        await Timer(1, unit="step")
+        self.dut.axi_attach.value = 1
+        await Timer(1, unit="step")
+        assert int(self.dut.axi_attach.value) == 1, "the testbench did not take axi_attach"
 
     async def start(self, cycles=4, enable=True):
         """Release axi_rst_n on a falling clk edge cycles edges from now, and raise axi_en."""
