@@ -15,7 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv/mutants.tsv"
 WORK = ROOT / "build/mutants"
-UNIT_DIRS = ["rtl/scan", "rtl/mem", "rtl/tap", "rtl/top", "rtl/wrap"]
+UNIT_DIRS = ["rtl/scan", "rtl/mem", "rtl/tap", "rtl/top", "rtl/wrap", "rtl/axi"]
 SKIP_FILES = {"fr_cg.v", "fr_ram.v", "fr_ram_array.v"}
 COLUMNS = ["id", "kind", "file", "line", "old", "new", "test", "waiver", "known"]
 RUN_TIMEOUT = 1500
