@@ -2179,7 +2179,10 @@ AXI_ID_W bits. It takes one write burst and one read burst at a time, each to
 completion (its last B or R beat), and reads and writes are independent of
 each other. Inside a burst it moves one beat per cycle while the master is
 ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
-beat, and BRESP and RRESP are OKAY or SLVERR (EXOKAY is never given).
+beat and is low while RVALID is low, and BRESP and RRESP are OKAY or SLVERR
+(EXOKAY is never given). The B response of a write burst comes in the cycle
+after its last W beat, unless the burst holds an UPDATE beat, whose response
+waits as described under Segment updates.
 
 * INCR bursts of 1 to 256 beats and FIXED bursts of 1 to 16 beats are
   supported, as AXI4 allows. A WRAP burst, a burst of the reserved burst type,

@@ -1122,6 +1122,10 @@ async def test_port_reset(dut):
         write = cocotb.start_soon(port.write(IMAGE + 4, [0xA5A5_0000 + step], awid=3))
         expect_beats(await read, [(IDCODE, OKAY)], f"read offered as axi_rst_n rises ({step})")
         assert await write == OKAY, f"write offered as axi_rst_n rises ({step})"
+        # a burst with no UPDATE beat is answered in the cycle after its last beat
+        assert env.b_beats[-1][0] == env.w_beats[-1][0] + 1, \
+            f"B at cycle {env.b_beats[-1][0]} after the last W beat at {env.w_beats[-1][0]} ({step})"
+        assert int(dut.axi_rlast.value) == 0 or int(dut.axi_rvalid.value) == 1, "RLAST high with RVALID low"
         assert await port.read_word(IMAGE + 4) == 0xA5A5_0000 + step
 
     # and with axi_en low across the reset, such an access is refused

@@ -25,10 +25,11 @@ export TMPDIR := /tmp
 # few that the mutant may leave apart, and each of those tied to the state in
 # which it is not read. Both copies start in reset, with the registers that
 # have no reset starting at any value that is the same in both.
-PROVED := M26 M17 M19 M31 M05
+PROVED := M26 M17 M19 M31 M05 M51
 DIFFERENT := M11 M23 M36
 CONTROLS := M26-control M26-gating M36-control M36-identity M11-identity \
-  M17-control M17-free M19-control host-identity M31-control M31-identity M05-control
+  M17-control M17-free M19-control host-identity M31-control M31-identity M05-control \
+  M51-control
 
 .PHONY: all controls clean $(PROVED) $(DIFFERENT) $(CONTROLS)
 
@@ -172,6 +173,24 @@ M05 M05-control:
 	cp fr_host_miter.sby $(BUILD)/$@/run.sby
 	cd $(BUILD)/$@ && $(SBY) -f run.sby $(CFG_TASK) > sby.log 2>&1; \
 	  grep -q "^$(CFG_EXPECT)" $(BUILD)/$@/run_$(CFG_TASK)/status || { tail -20 $(BUILD)/$@/sby.log; exit 1; }
+
+# M51 is in fr_axi_wr, whose beat address is loaded by every address handshake
+# and read only with a beat. Its miter keeps the address apart only while no
+# burst is open. The control also stops the mutant from loading the address, so
+# its beats go to the reset address, which must show at the ports.
+M51: WR_TASK := prove
+M51: WR_ARGS := --id M51
+M51: WR_EXPECT := PASS
+M51-control: WR_TASK := bmc
+M51-control: WR_ARGS := --id M51 --edit "word_q <= aw_word;" "word_q <= word_q;"
+M51-control: WR_EXPECT := FAIL
+
+M51 M51-control:
+	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
+	$(PYTHON) mutate.py $(WR_ARGS) --rename fr_axi_wr fr_axi_wr_mutant --out $(BUILD)/$@/mutant/fr_axi_wr_mutant.v
+	cp fr_axi_wr_miter.sby $(BUILD)/$@/run.sby
+	cd $(BUILD)/$@ && $(SBY) -f run.sby $(WR_TASK) > sby.log 2>&1; \
+	  grep -q "^$(WR_EXPECT)" $(BUILD)/$@/run_$(WR_TASK)/status || { tail -20 $(BUILD)/$@/sby.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

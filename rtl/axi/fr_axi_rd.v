@@ -139,6 +139,7 @@ module fr_axi_rd (
         rlast_q  <= beat_last;
       end else if (r_take) begin
         rvalid_q <= 1'b0;
+        rlast_q  <= 1'b0;
       end
     end
   end

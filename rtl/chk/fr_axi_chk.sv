@@ -182,6 +182,9 @@ module fr_axi_chk #(
   a_r_in_burst :
   assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid |-> rd_open_q);
 
+  a_rlast_idle :
+  assert property (@(posedge clk) disable iff (!port_checking) !axi_rvalid |-> !axi_rlast);
+
   a_rlast :
   assert property (@(posedge clk) disable iff (!port_checking)
       axi_rvalid |-> axi_rlast == (rd_beats_q == {1'b0, rd_len_q}));
