@@ -22,16 +22,19 @@ NUM_NODES = 2
 MEM_LIST = f"{32 * 16}'h{mm.mem_list_param(SMALL_MEM_LIST):0128x}"
 SYNTH_ARGS = ["-G", f"NUM_NODES={NUM_NODES}", "-G", f"NUM_MEMS={len(SMALL_MEM_LIST)}", "-G", f"MEM_LIST={MEM_LIST}"]
 
-# fr_top outputs that steer a pad, core, clock controller or the OTP, and the status pins
+# fr_top outputs that steer a pad, core, clock controller, the OTP or the AXI master, and the status pins.
+# The testbench holds the AXI inputs idle and axi_rst_n low, because no test here attaches a master.
 CONTROL_OUTPUTS = [
     "in_ready", "out_valid", "scan_en", "core_shift", "cap_req", "cap_pulses", "otp_addr", "otp_bit",
     "otp_prog", "otp_sense", "tdo_en", "sts_repair_done", "sts_mbist_busy", "sts_mbist_fail", "sts_scan_fail",
     "sts_cap_fault", "sts_lbist_busy", "sts_lbist_fail",
+    "axi_awready", "axi_wready", "axi_bvalid", "axi_arready", "axi_rvalid",
 ]
 
 # values while both resets are asserted (interface specification, Clocks and resets)
 IN_RESET = {"in_ready": 0, "out_valid": 0, "core_shift": 0, "cap_req": 0, "otp_prog": 0, "otp_sense": 0,
-            "scan_en": 1, "tdo_en": 0}
+            "scan_en": 1, "tdo_en": 0, "axi_awready": 0, "axi_wready": 0, "axi_bvalid": 0, "axi_arready": 0,
+            "axi_rvalid": 0}
 
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
 RAM_RE = re.compile(r"^\\g_mem\[(\d+)\]\.u_coll\.u_ram\.u_array\.(\w+)$")
