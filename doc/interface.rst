@@ -2388,7 +2388,10 @@ returned word is lost, which holds because a packet never returns more words
 on ``out_data`` than it took on the ring. When this credit holds the head back
 with a word to send, CREDIT_WAIT is 1. With KEEP at 0 there is no credit and
 no queue write, so software that checks results on chip (compare mode or
-logic BIST) streams at the full bus rate.
+logic BIST) streams at the full bus rate. With KEEP at 1 the full rate needs
+PKT_OUT to hold about NUM_NODES + 8 words plus the words of the master's read
+latency. The default RET_DEPTH of 32 gives it at 16 nodes, and at 32 nodes the
+credit throttles the stream.
 
 With KEEP at 1, software must read PKT_OUT while it writes PKT_IN, and must
 read it until every packet it sent has returned before it waits on any
