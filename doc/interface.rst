@@ -2425,7 +2425,8 @@ IN_TAKEN and the update bus are reset by ``rst_n``.
        completes with SLVERR on every remaining beat (write beats taken and
        dropped, read beats zero), also an UPDATE write waiting for its pulse
        or its response, and then every ready stays low until ``rst_n`` is
-       released. The first address can be accepted in the first cycle after
+       released. A read beat or write response already offered when
+       ``rst_n`` falls keeps its payload, as AXI requires. The first address can be accepted in the first cycle after
        the synchronized reset is released.
    * - ``axi_rst_n`` alone
      - The port accepts nothing while it is low, ends its bursts with no
