@@ -560,6 +560,31 @@ with ``axi_rst_n`` and reads ``rst_n`` only as a level, to refuse new
 addresses and to finish a burst with SLVERR, so a reset of either side alone
 never leaves the master without a response (design review A4).
 
+.. list-table:: AXI access figures from ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - ``fr_axi``
+     -
+     - 3,844 cells, 220 ps slack
+   * - ``fr_host``
+     - 6,056 cells, 309 ps slack
+     - 6,282 cells, 315 ps slack
+   * - ``fr_top``
+     - 81,264 cells, 307 ps slack
+     - 85,130 cells, 217 ps slack
+
+About 1,060 of the ``fr_axi`` cells are the 32 PKT_OUT words, each behind
+its own clock gate, and most of the rest are the image, the PKT_IN words, the
+read view mux and the registered update bus. The host grows by its source
+mux, the shadow fields and the credit counters. The gates cost the layout:
+``make pnr`` of ``fr_axi`` stops at clock tree synthesis, because the gated
+tree's latency leaves the flops that take a port straight, mainly from the
+write data, short of hold by more than the flow buffers. The README lists
+the attempts.
+
 Memory test and repair
 ----------------------
 
@@ -739,6 +764,11 @@ Budgets
    * - BIRA
      - never optimistic, 99 percent agreement on 2,000 maps
      - exact six-order search, an overflow rule, table overflow the only loss
+   * - AXI access, ``fr_axi``
+     - 4,000 cells or fewer at 188 ps (architecture budget)
+     - PKT_OUT words behind clock gates instead of enable muxes, an AND-OR
+       read mux, the update data loaded from one-hot selects (3,844 cells,
+       220 ps)
    * - BIRA area, group 1
      - 6,000 cells or fewer
      - not met (7,134 cells); record and entry summaries replace the reductions

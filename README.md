@@ -152,37 +152,39 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps); whole `fr_top` 307 ps, and 368 and 355 ps under two harmless rewrites made on copies (an `fr_mbist` block moved below another, an `fr_fuse` block moved above another). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
+| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,844 cells, 220 ps slack | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 220 ps, `fr_axi`; `fr_host` 315 ps; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps); whole `fr_top` 217 ps on this revision (307 ps before the AXI port, and 368 and 355 ps then under two harmless rewrites made on copies). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
+| Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.88 points below, seeds 10 and 15), 97.41 on seed 11, and 0.06 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.04 percent of lines and 95.61 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (the six of `fr_lbist` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 40 in the table (20 control, 20 data path): 33 killed, 5 proved equivalent (M26 by eqy; M17, M19, M31 and M05 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). CI ran every row on the revision before the M05 proof, when M05 survived; the M05 row was then run alone (`tools/mutants.py run --only M05`, proved in 5 s) and its control is reported different. M41 to M46 were drawn over `fr_lbist` and the lines changed since the core wrapper, and all six are killed (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.65 percent of lines and 96.73 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (those of `fr_lbist` and `fr_axi` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 48 in the table (24 control, 24 data path), as run by CI on this revision: 40 killed, 6 proved equivalent (M26 by eqy; M17, M19, M31, M05 and M51 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M47 to M54 were drawn over the lines added or changed for AXI access (all eight fell in `fr_axi`): M49 and M54 first survived and are killed by the RLAST and write-response timing checks that the specification now states, and M51 (a reset value of the beat address, read only inside a burst) is proved (`dv/mutants.tsv`) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs; the 2-node run pairs of the reload-only and no-row builds, added after the CI run, equal to the model when run alone | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
 | CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.4 minutes (866 s), 167 passed, 0 failed (lint 14 s, elab 8 s, `make test` 578 s with 162 passed and 7 expected failures, coverage 2 s, mutants 242 s, formal 425 s beside test and mutants), while a 2-job run used two of the eight cores. 2 jobs, pinned to two cores (`taskset`), empty HOME, on the revision before the head miter's last register: 44.0 minutes (2,641 s; `make test` 1,896 s, mutants 655 s, formal 1,405 s beside them), 166 passed and 1 failed (see the known issues) | `bash .ci/run` |
 
-`make synth` (cells, worst setup slack after buffering, latch borrow). `fr_lbist`, `fr_host`,
-`fr_tap`, `fr_cap`, `fr_node`, `fr_bira` and `fr_top` were synthesized on the RTL of this revision,
-`fr_coll` on that of release 1.0, and the other units on earlier revisions with the same RTL:
+`make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
+`fr_top` in one run on the RTL of this revision:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 6,056 | 309 | 0 |
+| `fr_host` | default | 6,282 | 315 | 0 |
 | `fr_node` | per-core slot | 2,194 | 264 | 0 |
 | `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
 | `fr_cap` | default | 1,309 | 856 | 0 |
-| `fr_tap` | default | 7,905 | 1,156 | 0 |
+| `fr_tap` | default | 7,868 | 1,156 | 0 |
+| `fr_axi` | default | 3,844 | 220 | 0 |
 | `fr_lbist` | default | 1,482 | 753 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,799 | 691 | 0 |
-| `fr_top` | default, whole design | 81,264 | 307 | 0 |
+| `fr_top` | default, whole design | 85,130 | 217 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
@@ -190,14 +192,18 @@ with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and
 final allocation starts a cycle after the step end from a register, and the lowest-column searches
 are trees, so every group keeps more than 400 ps alone.
 
-`make pnr` laid out all eleven units, each from its `make synth` netlist, one flow config and one SDC
-(`pnr/`), with every net routed, no router DRC violation and no negative setup or hold slack at
-the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer flops
-and bounds the handshake data by one `clk` period, so any other crossing is timed and fails.
-`fr_lbist`, `fr_host`, `fr_tap`, `fr_node` and `fr_bira` were laid out on the RTL of this revision
-(two threads each, several flows at once), `fr_coll` on the release 1.0 revision and `fr_wrap` on
-the revision that adds the core wrapper. The other units were laid out on earlier revisions whose
-RTL of that unit is the same as now.
+`make pnr` lays out twelve units, each from its `make synth` netlist, one flow config and one SDC
+(`pnr/`). Eleven pass with every net routed, no router DRC violation and no negative setup or hold
+slack at the slow (WC) or fast (BC) corner; `fr_axi` stops at clock tree synthesis (see the known
+issues). The SDC cuts `clk`/`tck` paths only into the synchronizer flops, cuts `axi_en` and
+`axi_rst_n`, which are asynchronous and reach only a synchronizer, and bounds the handshake data by
+one `clk` period, so any other crossing is timed and fails. `fr_host` was laid out on the RTL of
+this revision (its synthesis was the same 6,282 cells). `fr_lbist`, `fr_tap`, `fr_node` and
+`fr_bira` were laid out on the logic BIST revision, `fr_coll` on the release 1.0 revision and
+`fr_wrap` on the revision that adds the core wrapper. Since then `fr_lbist` and `fr_mbist` changed
+in comments only, and `fr_tap` gained the host segment's two new write bits through its include file
+(7,905 cells then, 7,868 now) and was not laid out again. The other units were laid out on earlier
+revisions whose RTL of that unit is the same as now.
 
 | Unit | Cells, synthesis / layout | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) |
 | --- | --- | --- | --- |
@@ -210,7 +216,7 @@ RTL of that unit is the same as now.
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,799 / 6,455 | 399 / 652 | 22 / 37 |
 | `fr_tap` | 7,905 / 10,846 | 975 / 1,199 | 34 / 20 |
-| `fr_host` | 6,056 / 7,519 | 101 / 711 | 22 / 30 |
+| `fr_host` | 6,282 / 7,909 | 102 / 676 | 22 / 21 |
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
@@ -327,19 +333,47 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
+- `fr_axi` does not pass `make pnr`, after two layouts of the design. Both stopped at clock tree
+  synthesis on hold repair: its 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word,
+  and the read data) raise the clock latency, while many flops take a port almost straight (the
+  write data reaches 256 image and PKT_IN bits, and the TAP update data, the returned words and the
+  resets reach others), so 666 endpoints miss hold before repair (-172 ps). The better layout, with
+  the returned words registered once inside `fr_axi`, reached the flow's hold-buffer limit after
+  1,208 buffers at -63 ps. Two variants were laid out on copies. Registering the write data on the
+  rising edge also reached the limit (1,240 buffers, -104 ps). Sampling the AXI inputs on the
+  falling edge passed (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in
+  synthesis), but it is not in the design, because it leaves the SoC fabric half a cycle to deliver
+  the AXI inputs.
+- `fr_axi` is 3,844 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
+  of it by up to 260 cells while it was designed.
+- Bus efficiency from PKT_IN is 0.7 to 0.9 points below the pad figure where the pads reach about
+  99.8 percent (closest 0.88 points, seeds 10 and 15), so the one-point budget holds with little
+  margin.
+- With KEEP on, the default PKT_OUT of 32 words holds fewer words than a 32-node ring has in flight,
+  so the credit throttles the stream there (the specification states it); the full rate is reached
+  at 16 nodes.
+- The one-entry TAP slot of the update bus keeps only the segment number and relies on the crossing
+  holding its data until its next update, at least 6 TCK cycles later, which holds for TCK at 50 MHz
+  or slower only, as the crossing pace does.
+- The AXI packet tests run on the default build only, and each reduced build runs one in-field logic
+  BIST flow. IN_TAKEN wrapping past 65,535 is not tested, a PKT_OUT depth other than 32 runs only in
+  the unit test (5 words), and the per-unit update timing test (`test_upd_units`) runs the default
+  build only. The read in the response cycle drives the read address through internals of the
+  cocotbext-axi master.
+- The specification does not bound the cycles from an UPDATE's data beat to its pulse, nor say in
+  which cycle a read beat of a burst samples a segment view; the tests allow a cycle of read
+  pipeline.
+- `fr_host.v` holds about 820 lines of logic, past the 600 at which the house style splits a
+  module (about 750 before the AXI path was added); it was not split, because its mutant rows and
+  miters name its registers and lines.
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 2 jobs was timed on the revision before the head miter's last register was added, not on
-  the final code, while the 8-job run used the machine as well. Its one failed step was the mutant
-  stage, on the M17 and M19 proofs that the added register settles and on M05, which a later proof
-  settles. Both runs shared the machine, so neither time is of an idle one.
+@@CI2@@
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
-  pnr` was never run in one go (several hours at two flows at once).
-- `make regression` took 34.4 minutes with four jobs on a shared machine on the release revision; it
-  was not timed on an idle one. It was not run on this revision, whose memory RTL changes in
-  `fr_bira` only (the BIRA unit tests and the small-list memory tests of `make test` passed on it),
-  so the default-list memory tests and the gate-level tests stand on earlier revisions.
+  pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
+  run through `make regression` only.
+@@REG@@
