@@ -576,9 +576,9 @@ never leaves the master without a response (design review A4).
      - 81,264 cells, 307 ps slack
      - 85,130 cells, 217 ps slack
 
-About 1,060 of the ``fr_axi`` cells are the 32 PKT_OUT words, each behind
-its own clock gate, and most of the rest are the image, the PKT_IN words, the
-read view mux and the registered update bus. The host grows by its source
+The 32 PKT_OUT words alone are 1,024 flops behind 32 clock gates, and the
+image, the PKT_IN words, the read view mux and the registered update bus hold
+most of the rest. The host grows by its source
 mux, the shadow fields and the credit counters. The gates cost the layout:
 ``make pnr`` of ``fr_axi`` stops at clock tree synthesis, because the gated
 tree's latency leaves the flops that take a port straight, mainly from the
