@@ -1159,11 +1159,12 @@ unit's ports.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 40 one-line faults drawn by ``tools/mutants.py``
+``dv/mutants.tsv`` holds 48 one-line faults drawn by ``tools/mutants.py``
 (half in control logic; M37 to M40 come from a later draw over the lines that
-the core wrapper added or changed, and M41 to M46 from one over ``fr_lbist``
-and the lines changed since the core wrapper), each with the test that should
-catch it. They are
+the core wrapper added or changed, M41 to M46 from one over ``fr_lbist`` and
+the lines changed since the core wrapper, and M47 to M54 from one over the
+lines added or changed for AXI access, all of which fell in ``fr_axi``), each
+with the test that should catch it. They are
 deliberate test bugs, applied to a copy of the tree, never to the product.
 ``make mutants`` runs each on its copy; a mutant is killed when one of its
 tests fails on a check (an error of the test environment, such as a missing
@@ -1194,7 +1195,12 @@ copies. The proof keeps the flag apart only while the head is outside the
 CONFIG store, trailer and check states, and it runs with the logic BIST
 inputs free, so generated words are covered as well as pad words. Its control
 also sets the flag at a CONFIG start, so the check decides before the multiply
-ends, and the same setup reports a difference at the ports. M36 (the OTP bit
+ends, and the same setup reports a difference at the ports. M51 (the reset
+value of the AXI write beat address) is proved on a miter of two copies of
+``fr_axi_wr`` (``fr_axi_wr_miter.sv``), with every other register equal and
+the addresses kept apart only while no burst is open, because each address
+handshake loads the address and only a beat reads it. Its control also stops
+the mutant from loading the address, and the same setup reports a difference. M36 (the OTP bit
 index's reset value) is killed by the OTP model's check of the idle address
 and bit. M11 and M23 are waived: they differ at ``fr_mbist``'s ports only in
 reset and the cycle after it. Rows whose line has gone from the RTL leave the
