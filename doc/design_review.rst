@@ -201,6 +201,43 @@ Found during design
      - high
      - Each word position of a frame is paced on its own.
      - ``test_scan_basic`` with 16 nodes and pad gaps; ``fr_host_chk``
+   * - D3
+     - The AXI write image bytes sit behind clock gates with an asynchronous
+       reset. With ``rst_n`` low from time zero and no gate open, the
+       simulated image kept its random start value after reset, against the
+       specification's rule that ``rst_n`` clears it.
+     - medium
+     - Each image byte's gate opens while ``rst_n`` is low.
+     - ``test_axi_access``: ``test_image_reset``; ``test_axi_unit``:
+       ``test_reset_held_low``; ``fr_axi_chk``
+   * - D4
+     - After ``axi_rst_n`` alone, the ``axi_en`` synchronizer restarted from
+       zero, so an address taken in the first cycles after the release was
+       refused with SLVERR although ``axi_en`` was high.
+     - medium
+     - The port takes no address until ``axi_en`` has passed its
+       synchronizer again; the specification gives the first cycle.
+     - ``test_axi_access``: ``test_first_access_after_axi_rst``;
+       ``test_axi_unit``: ``test_port_reset``; ``fr_axi_chk``
+   * - D5
+     - The AXI master of one test held RREADY low for good after its random
+       stalls were switched off, and every later read hung; the testbench
+       tops also left ``fr_top``'s AXI inputs at random values in tests that
+       never use the port, which tripped the port checker.
+     - low
+     - The bench releases its stalls; the testbench tops hold the AXI inputs
+       idle until a test attaches its master.
+     - every AXI test, and ``fr_axi_chk`` in every other top-level test
+   * - D6
+     - ``make pnr`` of ``fr_axi``: the latency of its 53 clock gates leaves
+       the flops that take a port straight short of hold by more than the
+       flow buffers.
+     - medium
+     - None yet. Two layouts of the design and one variant stopped at the
+       buffer limit; a variant that samples the AXI inputs on the falling edge
+       passes but halves the fabric's input budget, so it was not taken
+       (README known issues).
+     - ``make pnr`` (``fr_axi``)
 
 Review of the later architecture changes
 ----------------------------------------
