@@ -124,7 +124,7 @@ Python packages and ccache are pinned in `.ci/run`.
 | `make formal-long` | the fuse cover task, which takes about 10 minutes to reach a program pulse; outside CI |
 | `make model` | the Murphi packet protocol model (needs `rumur`) |
 | `make synth` | every unit and the whole `fr_top` by one recipe, with a summary table |
-| `make pnr` | places and routes every unit with the OpenROAD flow (`FLOW_HOME` set), unit by unit from one config and SDC because the whole design is about 80,000 cells; outside CI, before a release (several hours) |
+| `make pnr` | places and routes every unit with the OpenROAD flow (`FLOW_HOME` set), unit by unit from one config and SDC because the whole design is about 85,000 cells; outside CI, before a release (several hours) |
 | `bash .ci/run` | installs the pinned packages, then lint, elab, test, coverage, formal and mutants (formal runs beside the test and mutant stages on a quarter of the jobs, at a lower priority below four jobs), and prints `N passed, N failed`; `JOBS` sets make's and pytest's jobs |
 
 The test command is `make test`.
@@ -165,7 +165,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 25.6 minutes (1,537 s), 202 passed, 0 failed (lint 14 s, elab 10 s, `make test` 1,205 s with 197 passed and 7 expected failures, coverage 3 s, mutants 285 s, formal 656 s beside test and mutants), while a 2-job CI run, a `make synth` run and a layout shared the machine. 2 jobs: not timed on this revision (see the known issues) | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 25.6 minutes (1,537 s), 202 passed, 0 failed (lint 14 s, elab 10 s, `make test` 1,205 s with 197 passed and 7 expected failures, coverage 3 s, mutants 285 s, formal 656 s beside test and mutants), while a 2-job CI run, a `make synth` run and a layout shared the machine. 2 jobs, pinned to two of the cores (`taskset`), empty HOME, on the same code: 58.6 minutes (3,516 s), 202 passed, 0 failed (`make test` 2,769 s, mutants 680 s, formal 2,159 s beside them), sharing those cores with the 8-job run for its first 26 minutes | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
@@ -220,13 +220,12 @@ revisions whose RTL of that unit is the same as now.
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
-small memory list (46,329 cells) and run it in Icarus with the ASAP7 cell models: started from X,
+small memory list (53,562 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
 the TAP test of IDCODE, BYPASS and the snapshot passes. The testbench holds the AXI inputs idle
 and `axi_rst_n` low there, and the AXI handshake outputs count as control outputs. Both tests passed
-on the revision that adds the core wrapper's outputs (3,742 s for the two with one job on a heavily
-loaded machine) and on the release 1.0 revision. They were not run on the revisions that add
-`fr_lbist` and the AXI port. The routed netlists are not simulated.
+on this revision, on the revision that adds the core wrapper's outputs and on the release 1.0
+revision; they were not run on the logic BIST revision. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
 repository: 64 chains of 16 scan cells and 1,803 two-input gates (10,486 stuck-at faults). The test
@@ -370,14 +369,13 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_node` relies on the head's pacing for at least 4 cycles between slots of one node.
 - A `rst_n` that falls as a program pulse rises leaves a pulse shorter than a cycle on `otp_prog`;
   what the OTP macro does with it is not specified.
-- CI with 2 jobs was not timed on this revision's code yet; the 8-job run shared the machine with
-  it, with a synthesis run and with a layout, so its time is not of an idle machine either.
+- Both CI runs of this revision shared the machine (with each other, a synthesis run, a layout and
+  `make regression`), so neither time is of an idle machine.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
   run through `make regression` only.
-- `make regression` (the default-list memory tests and the gate-level tests) was not run on this
-  revision yet; it last passed on the release revision (34.4 minutes with four jobs on a shared
-  machine), so the default-list memory tests and the gate-level tests stand on earlier revisions.
+- `make regression` passed on this revision, all 27 items, the gate-level tests included, in 13.9
+  minutes with four jobs on six cores of a shared machine; it was not timed on an idle one.
