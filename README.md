@@ -165,7 +165,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 25.6 minutes (1,537 s), 202 passed, 0 failed (lint 14 s, elab 10 s, `make test` 1,205 s with 197 passed and 7 expected failures, coverage 3 s, mutants 285 s, formal 656 s beside test and mutants), while a 2-job CI run, a `make synth` run and a layout shared the machine. 2 jobs, pinned to two of the cores (`taskset`), empty HOME, on the same code: 58.6 minutes (3,516 s), 202 passed, 0 failed (`make test` 2,769 s, mutants 680 s, formal 2,159 s beside them), sharing those cores with the 8-job run for its first 26 minutes | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 25.6 minutes (1,537 s), 202 passed, 0 failed (lint 14 s, elab 10 s, `make test` 1,205 s with 197 passed and 7 expected failures, coverage 3 s, mutants 285 s, formal 656 s beside test and mutants), while a 2-job CI run, a `make synth` run and a layout shared the machine. 2 jobs, pinned to two of the cores (`taskset`), empty HOME, on the same code: 58.6 minutes (3,516 s), 202 passed, 0 failed (`make test` 2,769 s, mutants 680 s, formal 2,159 s beside them), sharing those cores with the 8-job run for about its first 26 minutes and with a layout run that was not pinned | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
