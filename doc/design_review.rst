@@ -238,6 +238,32 @@ Found during design
        passes but halves the fabric's input budget, so it was not taken
        (README known issues).
      - ``make pnr`` (``fr_axi``)
+   * - D7
+     - The plan allows FIXED bursts of up to 256 beats, which AXI4 limits to
+       16, and says nothing of the reserved burst type or of a beat size other
+       than a word.
+     - low
+     - The specification allows FIXED bursts of up to 16 beats and refuses the
+       reserved type and narrow sizes whole with SLVERR, as WRAP.
+     - ``test_axi_access``: ``test_slverr_cases``; ``test_axi_unit``:
+       ``test_register_errors``
+   * - D8
+     - The plan's case for the PKT_IN cut has software write SOURCE by UPDATE
+       during a PKT_IN burst, which the port's one write burst at a time
+       rules out. With KEEP on and more words to send than PKT_IN holds, the
+       burst itself also holds WREADY low, so the START of the KEEP sequence
+       is never accepted.
+     - low
+     - The specification's example takes the SOURCE change from the TAP, and
+       its KEEP rule names the write channel.
+     - ``test_axi_packets``: ``test_source_to_pads_tap``, ``test_keep_start``
+   * - D9
+     - With KEEP on and 32 nodes, the ring holds more words in flight than the
+       default PKT_OUT of 32 words, so no credit can keep the full rate there.
+     - low
+     - None in the design; the specification states the depth that the full
+       rate needs, and the efficiency budget is at 16 nodes.
+     - ``test_axi_packets``: ``test_random_sets`` on 32 nodes
 
 Review of the later architecture changes
 ----------------------------------------
