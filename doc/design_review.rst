@@ -246,7 +246,8 @@ Found during design
      - The specification allows FIXED bursts of up to 16 beats and refuses the
        reserved type and narrow sizes whole with SLVERR, as WRAP.
      - ``test_axi_access``: ``test_slverr_cases``; ``test_axi_unit``:
-       ``test_register_errors``
+       ``test_register_errors`` (narrow sizes and WRAP; the reserved type
+       is not tested)
    * - D8
      - The plan's case for the PKT_IN cut has software write SOURCE by UPDATE
        during a PKT_IN burst, which the port's one write burst at a time
