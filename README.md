@@ -356,7 +356,7 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   holding its data until its next update, at least 6 TCK cycles later, which holds for TCK at 50 MHz
   or slower only, as the crossing pace does.
 - The AXI packet tests run on the default build only, and each reduced build runs one in-field logic
-  BIST flow. IN_TAKEN wrapping past 65,535 is not tested, a PKT_OUT depth other than 32 runs only in
+  BIST flow. IN_TAKEN wrapping past 65,535 and a burst of the reserved burst type are not tested, a PKT_OUT depth other than 32 runs only in
   the unit test (5 words), and the per-unit update timing test (`test_upd_units`) runs the default
   build only. The read in the response cycle drives the read address through internals of the
   cocotbext-axi master.
