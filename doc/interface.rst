@@ -527,7 +527,8 @@ MASK carries two words per enabled node in rank order: the first holds the
 mask bits of chains 0 to 31, the second of chains 32 to 63. The node loads
 each of its words in the cycle after the word passes it. A MASK without COMMIT leaves the chain mask all-masked
 (zero) until a good MASK arrives. Reset and CONFIG set every mask bit to 1. A
-mask applies to every shift that comes after the MASK packet.
+mask applies to every shift that comes after the MASK packet. A MASK returns
+with its payload unchanged.
 
 STATUS carries one word per node position. Node ``n`` overwrites word ``n``
 with its STATUS word, whether enabled or not. CLEAR, at its COMMIT, clears
@@ -677,7 +678,8 @@ window starts in cycle 1 + S, where the requests would have risen, so
 ``scan_en`` rises at 1 + S + W and the release comes at 1 + 2S + W.
 
 If a domain's acknowledge is still high when its request is due, ``fr_cap``
-waits for it to fall. The bound is RELEASE cycles from the fall of the
+waits for it to fall. The request then rises 3 cycles after the acknowledge
+falls at the pin. The bound is RELEASE cycles from the fall of the
 previous request while that handshake is still completing, and otherwise from
 the cycle the request is due. Past the bound the domain is dead. A ``cap_start`` in the cycle of
 the release starts the next sequence at once, and after a ``clk`` reset no
@@ -742,7 +744,9 @@ part of it. The pads learn
 this only when the head decides the word, so they can take up to three further
 words behind it first, each counted as above. A header taken in the cycle an
 update arrives starts a packet in flight, which is taken whole and without a
-pause before the update is applied.
+pause before the update is applied. An update arrives at the host in the cycle
+after its pulse on the update bus, UPD_GAP - 1 cycles before an UPDATE's write
+response.
 
 A MASK, PATTERN or FLUSH header that the head drops for a wrong length at a
 boundary still counts by its length on the pads. When the hunt after it makes
@@ -799,9 +803,10 @@ together.
 Bus efficiency
 ~~~~~~~~~~~~~~
 
-Bus efficiency is measured at the head as payload bits divided by 32 times the
-``clk`` cycles from the first header to the last trailer. Payload is every bit
-a node consumes: stimulus including warm-up, expected, mask and CONFIG bits.
+Bus efficiency is measured at the head over the PATTERN packets of a set, as
+payload bits divided by 32 times the ``clk`` cycles from the first PATTERN
+header to the last PATTERN trailer. Payload is every bit a node consumes:
+stimulus including warm-up, expected and mask bits.
 
 Core wrapper
 ------------
@@ -1516,8 +1521,8 @@ columns are tried.
 
 The new repair keeps the old skips and adds the new ones, sorted so that ``c0
 < c1``. A spare row given a new row gets an entry for it. A bad spare row whose
-row has been given the other spare row loses its entry, and otherwise it keeps
-it. The bad bit of every spare row that is bad, from the current repair or
+row has been given the other spare row loses its entry (its valid bit and row
+both zero), and otherwise it keeps it. The bad bit of every spare row that is bad, from the current repair or
 marked in this step, is set. The status is UNREPAIRABLE (the engine returns the old repair and the
 image keeps it), REPAIRED when the new repair differs from the old one, and
 CLEAN otherwise. A memory with no fail records is CLEAN and returns its old
@@ -1576,7 +1581,8 @@ to ``70i + 69``, 58 slots in all.
        then the 4 bits of the memory index, each from bit 0
 
 A check value is stored with its bit ``k`` at record bit ``6 + k`` (CRC-4) or
-``54 + k`` (CRC-16). A record's memory index is the previous record's index
+``54 + k`` (CRC-16). Both checks are computed without reflection and with no
+final XOR. A record's memory index is the previous record's index
 plus 1 plus its skip, or its skip on a pass's first record. A blank slot reads all zeros. The image
 ends after the last non-blank slot; a non-blank slot whose start bit reads 0
 is a record with a failed header.
