@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, Timer
 from cocotb_tools.runner import get_results, get_runner
 
 import fr_runner
+from model.fr_scan_model import FUNCTIONAL
 from test_mem_top import CLK_PS, SMALL_MEM_LIST, mm
 
 ROOT = fr_runner.ROOT
@@ -25,16 +26,20 @@ SYNTH_ARGS = ["-G", f"NUM_NODES={NUM_NODES}", "-G", f"NUM_MEMS={len(SMALL_MEM_LI
 # fr_top outputs that steer a pad, core, clock controller, the OTP or the AXI master, and the status pins.
 # The testbench holds the AXI inputs idle and axi_rst_n low, because no test here attaches a master.
 CONTROL_OUTPUTS = [
-    "in_ready", "out_valid", "scan_en", "core_shift", "cap_req", "cap_pulses", "otp_addr", "otp_bit",
-    "otp_prog", "otp_sense", "tdo_en", "sts_repair_done", "sts_mbist_busy", "sts_mbist_fail", "sts_scan_fail",
-    "sts_cap_fault", "sts_lbist_busy", "sts_lbist_fail",
+    "in_ready", "out_valid", "scan_en", "core_shift", "core_se", "core_mode", "cap_req", "cap_pulses",
+    "otp_addr", "otp_bit", "otp_prog", "otp_sense", "tdo_en", "sts_repair_done", "sts_mbist_busy",
+    "sts_mbist_fail", "sts_scan_fail", "sts_cap_fault", "sts_lbist_busy", "sts_lbist_fail",
     "axi_awready", "axi_wready", "axi_bvalid", "axi_arready", "axi_rvalid",
 ]
 
+# fr_tb leaves these fr_top outputs open, so they are read on the fr_top instance
+TOP_ONLY_OUTPUTS = {"core_se", "core_mode"}
+
 # values while both resets are asserted (interface specification, Clocks and resets)
-IN_RESET = {"in_ready": 0, "out_valid": 0, "core_shift": 0, "cap_req": 0, "otp_prog": 0, "otp_sense": 0,
-            "scan_en": 1, "tdo_en": 0, "axi_awready": 0, "axi_wready": 0, "axi_bvalid": 0, "axi_arready": 0,
-            "axi_rvalid": 0}
+IN_RESET = {"in_ready": 0, "out_valid": 0, "core_shift": 0, "core_se": 0,
+            "core_mode": sum(FUNCTIONAL << 2 * n for n in range(NUM_NODES)), "cap_req": 0, "otp_prog": 0,
+            "otp_sense": 0, "scan_en": 1, "tdo_en": 0, "axi_awready": 0, "axi_wready": 0, "axi_bvalid": 0,
+            "axi_arready": 0, "axi_rvalid": 0}
 
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
 RAM_RE = re.compile(r"^\\g_mem\[(\d+)\]\.u_coll\.u_ram\.u_array\.(\w+)$")
@@ -248,10 +253,14 @@ def gate_run(test_module, testcase=None):
     assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
 
 
+def output(dut, name):
+    return getattr(dut.g_top.u_dut if name in TOP_ONLY_OUTPUTS else dut, name)
+
+
 def unknown(dut):
     """Control outputs with an X or Z bit, with their values."""
-    return {name: str(getattr(dut, name).value) for name in CONTROL_OUTPUTS
-            if not getattr(dut, name).value.is_resolvable}
+    return {name: str(output(dut, name).value) for name in CONTROL_OUTPUTS
+            if not output(dut, name).value.is_resolvable}
 
 
 @cocotb.test()
@@ -283,7 +292,7 @@ async def test_reset_from_x(dut):
         for name, value in unknown(dut).items():
             problems.append(f"in reset, cycle {cycle}: {name} = {value}")
         for name, expected in IN_RESET.items():
-            signal = getattr(dut, name)
+            signal = output(dut, name)
             if signal.value.is_resolvable and int(signal.value) != expected:
                 problems.append(f"in reset, cycle {cycle}: {name} = {int(signal.value)}, expected {expected}")
 
