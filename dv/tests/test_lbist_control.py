@@ -7,7 +7,8 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from fr_jtag import (
-    IDCODE_DEFAULT, IR_SEGNET, LBIST_EXPECTED, LBIST_FIELDS, SEG_BIRA, SEG_CAP, SEG_HOST, SEG_LBIST, SEG_TOP,
+    IDCODE_DEFAULT, IR_SEGNET, LBIST_COMPLETED, LBIST_EXPECTED, LBIST_FIELDS, LBIST_FLAGS, LBIST_FLAGS_LSB,
+    LBIST_PATTERNS, LBIST_SIGNATURE, SEG_BIRA, SEG_CAP, SEG_HOST, SEG_LBIST, SEG_TOP,
     TOP_LBIST_BUSY, TOP_LBIST_FAIL, FrJtag, field, lbist_status, lbist_value, set_field)
 from fr_pads import CLK_PS, NUM_DOMAINS, ScanBench, cocotb_tests, run_cocotb, run_known_failure, to_int
 from fr_scan_stimulus import compare_configs, random_configs
@@ -657,6 +658,60 @@ async def test_abort(dut):
     bench.check_cores()
     bench.check_timing()
     assert not problems, "ABORT:\n  " + "\n  ".join(problems)
+
+
+@cocotb.test()
+async def test_field_update_after_run(dut):
+    """After a run of 3 patterns, an update without an action bit that changes the fields is stored and clears
+    REFUSED, while DONE, PASS, COMPLETED and SIGNATURE keep the run's values, also with PATTERNS below
+    COMPLETED. It comes once as a scan of zeros that closes the network, once as PATTERNS 2 over the stored
+    fields, and each time a START of 2 patterns then runs to COMPLETED 2."""
+    bench, jtag, rng, watch = await setup(dut, 212)
+    watched = 1 << SEG_TOP | 1 << SEG_LBIST
+    await jtag.open(watched)
+    problems = []
+    runs = 0
+    for label in ("scan of zeros", "PATTERNS 2"):
+        plan = RunPlan(bench.model, random_seed(rng), 3)
+        assert plan.outcome.completed == 3, f"model: a run of 3 patterns completes {plan.outcome.completed}"
+        runs += 1
+        problems += await run_to_end(bench, jtag, watch, plan, f"{label}: run of 3", runs)
+
+        if label == "scan of zeros":
+            # zeros through the whole chain, so every insertion bit closes and both open segments take 0
+            settle = crossing(jtag)
+            await jtag.segnet({SEG_TOP: 0, SEG_LBIST: 0}, next_open=0)
+            await jtag.idle(settle)
+            written = 0
+        else:
+            written = set_field(jtag.shadow[SEG_LBIST], *LBIST_PATTERNS, 2)
+            await write_lbist(jtag, written)
+
+        # whole read view: new fields, the run's DONE, PASS, COMPLETED and SIGNATURE, and nothing else
+        seen = await jtag.read_seg(SEG_LBIST)
+        want = written | sum(1 << (LBIST_FLAGS_LSB + LBIST_FLAGS.index(name)) for name in ("DONE", "PASS"))
+        want = set_field(want, *LBIST_COMPLETED, plan.outcome.completed)
+        want = set_field(want, *LBIST_SIGNATURE, plan.signature)
+        if seen != want:
+            problems.append(f"{label}: LBIST segment reads {seen:#046x}, expected {want:#046x}")
+            problems += flag_problems(lbist_status(seen), label, **lbist_status(want))
+        if len(watch.rises) != runs:
+            problems.append(f"{label}: sts_lbist_busy rose after an update without START")
+        pins = (to_int(dut.sts_lbist_busy), to_int(dut.sts_lbist_fail))
+        if pins != (0, 0):
+            problems.append(f"{label}: sts_lbist_busy and sts_lbist_fail read {pins} after the update")
+
+        # the next START is accepted, and its own K is what COMPLETED reads at DONE
+        await jtag.open(watched)
+        follow = RunPlan(bench.model, random_seed(rng), 2)
+        runs += 1
+        problems += await run_to_end(bench, jtag, watch, follow, f"{label}: run of 2 after the update", runs)
+        problems += flag_problems(await read_lbist(jtag), f"{label}: run of 2 after the update", REFUSED=0,
+                                  CAP_FAULT=0, fields=follow.start() & LBIST_FIELDS)
+    bench.check_returned()
+    bench.check_cores()
+    bench.check_timing()
+    assert not problems, "field update after a run:\n  " + "\n  ".join(problems)
 
 
 # traffic during a run

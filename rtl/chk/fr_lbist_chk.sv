@@ -62,6 +62,8 @@ module fr_lbist_chk (
   logic [15:0] flush_len_q;
   logic [15:0] run_pattern_len_q;
   logic [15:0] run_flush_len_q;
+  logic [15:0] run_patterns_q;
+  logic [31:0] run_expected_q;
   int unsigned headers_q;
   int unsigned trailers_out_q;
   logic in_packet_q;
@@ -72,12 +74,13 @@ module fr_lbist_chk (
   wire granted = lb_active && !active_q;
   wire [15:0] run_pattern_len = granted ? pattern_len_q : run_pattern_len_q;
   wire [15:0] run_flush_len = granted ? flush_len_q : run_flush_len_q;
+  wire [15:0] run_patterns = granted ? patterns : run_patterns_q;
   wire abort_write = tap_wr_lbist && tap_wr_lbist_data[FR_LB_ABORT];
   wire start_write = tap_wr_lbist && tap_wr_lbist_data[FR_LB_START] && !abort_write;
   wire abort_seen = abort_seen_q || abort_write;
   wire start_accepted = lb_pending && !pending_q;
   wire [31:0] headers = granted ? 0 : headers_q;
-  wire [31:0] packets = 32'(patterns) + 2;
+  wire [31:0] packets = 32'(run_patterns) + 2;
   wire [31:0] misr_base = start_accepted ? '0 : misr_q;
   wire take = lb_valid && lb_pop;
   wire take_header = take && !in_packet_q;
@@ -99,8 +102,8 @@ module fr_lbist_chk (
     expected_op  = FR_OP_PATTERN;
     expected_len = run_pattern_len;
     if (headers == 0) expected_flags = FR_LB_FLAGS_FIRST;
-    else if (headers < 32'(patterns)) expected_flags = FR_LB_FLAGS_NEXT;
-    else if (headers == 32'(patterns)) expected_flags = FR_LB_FLAGS_UNLOAD;
+    else if (headers < 32'(run_patterns)) expected_flags = FR_LB_FLAGS_NEXT;
+    else if (headers == 32'(run_patterns)) expected_flags = FR_LB_FLAGS_UNLOAD;
     else begin
       expected_op = FR_OP_FLUSH;
       expected_flags = 4'd0;
@@ -128,6 +131,8 @@ module fr_lbist_chk (
       flush_len_q       <= '0;
       run_pattern_len_q <= '0;
       run_flush_len_q   <= '0;
+      run_patterns_q    <= '0;
+      run_expected_q    <= '0;
       headers_q         <= 0;
       trailers_out_q    <= 0;
       in_packet_q       <= 1'b0;
@@ -143,11 +148,13 @@ module fr_lbist_chk (
       flush_len_q   <= lb_flush_len;
 
       if (abort_write) abort_seen_q <= 1'b1;
-      else if (start_write) abort_seen_q <= 1'b0;
+      else if (start_accepted) abort_seen_q <= 1'b0;
 
       if (granted) begin
         run_pattern_len_q <= pattern_len_q;
         run_flush_len_q   <= flush_len_q;
+        run_patterns_q    <= patterns;
+        run_expected_q    <= expected;
         headers_q         <= take_header ? 1 : 0;
         trailers_out_q    <= 0;
         prpg_q            <= seed;
@@ -252,12 +259,27 @@ module fr_lbist_chk (
   a_signature :
   assert property (@(posedge clk) disable iff (!checking) signature == misr_base);
 
-  a_completed :
-  assert property (@(posedge clk) disable iff (!checking) completed <= patterns);
+  // PATTERNS can be rewritten after a run has ended, so COMPLETED is compared
+  // with the count taken at the grant.
+  a_completed_in_run :
+  assert property (@(posedge clk) disable iff (!checking) lb_active |-> completed <= run_patterns);
+
+  a_completed_at_end :
+  assert property (@(posedge clk) disable iff (!checking)
+      !lb_active && active_q |-> (aborted ? completed <= run_patterns_q : completed == run_patterns_q));
+
+  a_completed_cleared :
+  assert property (@(posedge clk) disable iff (!checking) start_accepted |-> completed == '0);
+
+  a_completed_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      !lb_active && !active_q && !start_accepted |-> $stable(
+      completed
+  ));
 
   a_pass_fail :
   assert property (@(posedge clk) disable iff (!checking)
-      done && !done_q |-> pass == (signature == expected) && fail == !pass);
+      done && !done_q |-> pass == (signature == run_expected_q) && fail == !pass);
 
   a_result_at_end :
   assert property (@(posedge clk) disable iff (!checking)
