@@ -27,10 +27,10 @@ chain_program_reload: abc pdr
 cover: smtbmc yices
 
 [script]
-otp: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=0
-chain: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=1
-chain_program_reload: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=3
-cover: read_slang -D FORMAL -I . fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=2
+otp: read_slang -D FORMAL -I . fr_rst_sync.v fr_sync2.v fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=0
+chain: read_slang -D FORMAL -I . fr_rst_sync.v fr_sync2.v fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=1
+chain_program_reload: read_slang -D FORMAL -I . fr_rst_sync.v fr_sync2.v fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=3
+cover: read_slang -D FORMAL -I . fr_rst_sync.v fr_sync2.v fr_fuse_otp.v fr_fuse_chain.v fr_fuse_seq.v fr_fuse.v fr_fuse_prop.sv --top fr_fuse_prop -G PROPERTY=2
 prep -top fr_fuse_prop
 
 [files]
@@ -39,6 +39,8 @@ fr_mem.vh $FR_FUSE_MEM_VH
 ../rtl/include/fr_seg.vh
 ../rtl/include/fr_build.vh
 ../rtl/include/fr_mem_fn.vh
+../rtl/wrap/fr_rst_sync.v
+../rtl/wrap/fr_sync2.v
 ../rtl/mem/fr_fuse_otp.v
 ../rtl/mem/fr_fuse_chain.v
 ../rtl/mem/fr_fuse_seq.v

@@ -51,6 +51,7 @@ module fr_otp_model (
   reg [6:0] idle_addr;
   reg [4:0] idle_bit;
   reg idle_moved;
+  reg idle_known;
   integer prog_len;
   integer sense_len;
   integer w;
@@ -81,6 +82,7 @@ module fr_otp_model (
     idle_addr = 7'd0;
     idle_bit = 5'd0;
     idle_moved = 1'b0;
+    idle_known = 1'b0;
     prog_len = 0;
     sense_len = 0;
     rdata = 32'd0;
@@ -159,8 +161,9 @@ module fr_otp_model (
 
     // Idle lines. Address and bit may only move in the cycle before a strobe
     // rises. The model sees no reset, so a return of both to zero is taken as
-    // one and allowed, also right after the setup cycle of an operation.
-    if (idle_moved && !(prog && !prog_q) && !(sense && !sense_q) && ((addr != 7'd0) || (bit_ != 5'd0))) begin
+    // one and allowed, also right after the setup cycle of an operation. The
+    // lines are unknown from power-up until the first reset clears them.
+    if (idle_known && idle_moved && !(prog && !prog_q) && !(sense && !sense_q) && ((addr != 7'd0) || (bit_ != 5'd0))) begin
       err_addr_change = err_addr_change + 1;
       if (verbose) $display("%t fr_otp_model: address or bit moved with no operation", $time);
     end
@@ -172,6 +175,7 @@ module fr_otp_model (
       idle_bit  = 5'd0;
     end
     idle_moved = !prog && !sense && !prog_q && !sense_q && ((addr != idle_addr) || (bit_ != idle_bit));
+    if (!prog && !sense && (addr == 7'd0) && (bit_ == 5'd0)) idle_known = 1'b1;
 
     prog_q  = prog;
     sense_q = sense;

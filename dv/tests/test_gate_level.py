@@ -35,11 +35,15 @@ CONTROL_OUTPUTS = [
 # fr_tb leaves these fr_top outputs open, so they are read on the fr_top instance
 TOP_ONLY_OUTPUTS = {"core_se", "core_mode"}
 
+# The OTP address and bit hold through the first edges of a reset, so that a reset never moves them under
+# a strobe (interface specification, OTP interface). From power-up they are known from in-reset cycle 2.
+LATE_OUTPUTS = {"otp_addr": 2, "otp_bit": 2}
+
 # values while both resets are asserted (interface specification, Clocks and resets)
 IN_RESET = {"in_ready": 0, "out_valid": 0, "core_shift": 0, "core_se": 0,
             "core_mode": sum(FUNCTIONAL << 2 * n for n in range(NUM_NODES)), "cap_req": 0, "otp_prog": 0,
             "otp_sense": 0, "scan_en": 1, "tdo_en": 0, "axi_awready": 0, "axi_wready": 0, "axi_bvalid": 0,
-            "axi_arready": 0, "axi_rvalid": 0}
+            "axi_arready": 0, "axi_rvalid": 0, "otp_addr": 0, "otp_bit": 0}
 
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
 RAM_RE = re.compile(r"^\\g_mem\[(\d+)\]\.u_coll\.u_ram\.u_array\.(\w+)$")
@@ -266,7 +270,8 @@ def unknown(dut):
 @cocotb.test()
 async def test_reset_from_x(dut):
     """Every flop starts at X. Both resets are asserted, held and released, and every control output must be
-    known from the first clk cycle in reset through the fuse reload to 200 cycles after repair-done."""
+    known from the first clk cycle in reset (the OTP address and bit from the third) through the fuse reload to
+    200 cycles after repair-done."""
     dut.mem_en.value = 0
     dut.mem_we.value = 0
     dut.mem_addr.value = 0
@@ -290,8 +295,11 @@ async def test_reset_from_x(dut):
     for cycle in range(10):
         await FallingEdge(dut.clk)
         for name, value in unknown(dut).items():
-            problems.append(f"in reset, cycle {cycle}: {name} = {value}")
+            if cycle >= LATE_OUTPUTS.get(name, 0):
+                problems.append(f"in reset, cycle {cycle}: {name} = {value}")
         for name, expected in IN_RESET.items():
+            if cycle < LATE_OUTPUTS.get(name, 0):
+                continue
             signal = output(dut, name)
             if signal.value.is_resolvable and int(signal.value) != expected:
                 problems.append(f"in reset, cycle {cycle}: {name} = {int(signal.value)}, expected {expected}")

@@ -7,7 +7,8 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
@@ -1327,6 +1328,232 @@ async def test_clk_reset_mid_run(dut):
     finish(problems)
 
 
+# rst_n in a program pulse: share of the pass's pulses sent before the cut one, rising clk edges into the
+# cut pulse, ps after that edge (the clk period is 1,876 ps) and cycles with rst_n low
+PULSE_CUTS = [
+    (0.15, 1, 0, 2),
+    (0.50, 5, 300, 1),
+    (0.35, 9, 1875, 4),
+    (0.60, 10, 938, 1),
+    (0.25, 14, 1700, 2),
+    (0.45, 19, 1500, 3),
+]
+# defects from the start, then one fresh memory for each pass after the first
+FIRST_DEFECTS = {0: "row", 3: "col", 5: "cells"}
+LATER_DEFECTS = [(6, "cells"), (1, "row"), (7, "col"), (2, "cells"), (4, "row")]
+OTP_COUNTERS = ["err_repulse", "err_pulse_width", "err_both", "err_addr_change", "err_no_idle", "err_sense_width"]
+
+
+def otp_counters(bench):
+    return {name: int(getattr(bench.dut.u_otp, name).value) for name in OTP_COUNTERS}
+
+
+def counter_growth(bench, before):
+    after = otp_counters(bench)
+    return {name: after[name] - before[name] for name in OTP_COUNTERS}
+
+
+async def cut_pulse(bench, index, into, offset, low, rises):
+    """Drop rst_n alone into program pulse index of the pass, offset ps after its rising clk edge number into,
+    and release it at the first falling edge at least low cycles later. Returns the pulse's array bit, the
+    problems seen up to the first OTP operation after the reset, the sense count at the release and the cycles
+    from the fall to the return of address and bit to 0."""
+    dut = bench.dut
+    problems = []
+    for _ in range(index + 1):
+        timeout = clk_time(20000)
+        fired = await First(RisingEdge(dut.otp_prog), timeout)
+        assert fired is not timeout, f"program pulse {index} of the pass never came"
+    pulse = (int(dut.otp_addr.value), int(dut.otp_bit.value))
+    await ClockCycles(dut.clk, into)
+    if offset:
+        await Timer(offset, unit="ps")
+    assert dut.otp_prog.value == 1, f"the pulse ended before edge {into} and {offset} ps"
+    dut.rst_n.value = 0
+    fall = get_sim_time("ps")
+    marks = {name: len(edges) for name, edges in rises.items()}
+
+    # strobes drop with rst_n
+    await ReadOnly()
+    if dut.otp_prog.value != 0 or dut.otp_sense.value != 0:
+        problems.append(f"otp_prog {dut.otp_prog.value} and otp_sense {dut.otp_sense.value} as rst_n falls")
+    samples = [(fall, int(dut.otp_addr.value), int(dut.otp_bit.value), 0, 0)]
+
+    # what each clk edge leaves on the lines, up to the first strobe after the reset
+    released = None
+    senses = None
+    while len(samples) < low + 200:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        samples.append((get_sim_time("ps"), int(dut.otp_addr.value), int(dut.otp_bit.value),
+                        int(dut.otp_prog.value), int(dut.otp_sense.value)))
+        if released is not None and (samples[-1][3] or samples[-1][4]):
+            break
+        await FallingEdge(dut.clk)
+        if released is None and get_sim_time("ps") >= fall + low * CLK_PS:
+            strobes = {name: len(edges) - marks[name] for name, edges in rises.items() if len(edges) > marks[name]}
+            if strobes:
+                problems.append(f"strobes rose while rst_n was low: {strobes}")
+            senses = len(rises["otp_sense"])
+            dut.rst_n.value = 1
+            released = get_sim_time("ps")
+
+    # The logic leaves reset on the second clk edge after rst_n rises. Until then address and bit hold the
+    # pulse's values for one cycle after the fall and may then clear, and from then on they are 0 up to the
+    # setup cycle of the first operation.
+    edges = [sample[0] for sample in samples if sample[0] > released]
+    awake = edges[1] if len(edges) > 1 else None
+    checked = samples
+    if samples[-1][3] or samples[-1][4]:
+        checked = samples[:-2]
+        if awake is None or samples[-1][0] < awake:
+            problems.append("a strobe rose before the logic left reset")
+    cleared = None
+    for time, address, bit, prog, sense in checked:
+        cycles = (time - fall) / CLK_PS
+        if time < fall + CLK_PS:
+            wanted = {pulse}
+        elif (awake is None or time < awake) and cleared is None:
+            wanted = {pulse, (0, 0)}
+        else:
+            wanted = {(0, 0)}
+        if (address, bit) not in wanted:
+            problems.append(f"otp_addr and otp_bit {(address, bit)} {cycles:.2f} cycles after rst_n fell, "
+                            f"expected {' or '.join(map(str, sorted(wanted)))} (rst_n low {low} cycles)")
+            break
+        if prog or sense:
+            problems.append(f"a strobe is high {cycles:.2f} cycles after rst_n fell, with no operation started")
+            break
+        if cleared is None and (address, bit) == (0, 0) and pulse != (0, 0):
+            cleared = cycles
+    return pulse[0] * 32 + pulse[1], problems, senses, cleared
+
+
+async def cut_pass(bench, problems, label, cut, pulses, rises):
+    """Run MBIST, start PROGRAM, cut it with rst_n inside one pulse, and check the reload of what was burned."""
+    model = bench.model
+    fraction, into, offset, low = cut
+    if getattr(bench, "loaded", None) is None:
+        await bench.load_program(solid_program(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, f"{label} run: ")
+    problems += await bench.check_image(f"{label} run: ")
+
+    before = model.array
+    planned, full = mm.program_pass(before, model.repairs, model.changed)
+    burns = popcount(planned) - popcount(before)
+    members = [m for m in range(len(bench.mems)) if model.changed[m]]
+    assert not full and len(members) >= 2, f"{label}: the pass would program memories {members}"
+    index = int(fraction * burns)
+    counts = otp_counters(bench)
+    mark = len(pulses)
+    await bench.focus(SEG_FUSE)
+    write = cocotb.start_soon(bench.jtag.write_fields(SEG_FUSE, [(0, 1, 1)], settle=24))
+    cut_bit, seen, senses, cleared = await cut_pulse(bench, index, into, offset, low, rises)
+    problems += [f"{label}: {line}" for line in seen]
+    await write
+    bench.jtag.after_clk_reset()
+    bench.loaded = None
+    await bench.wait_repair_done()
+    if len(rises["otp_sense"]) - senses < 127:
+        problems.append(f"{label}: the reload after rst_n sensed {len(rises['otp_sense']) - senses} words")
+
+    # burned bits: every pulse before the cut one, perhaps the cut one, nothing outside the pass
+    burned = mm.words_to_array(bench.otp_words())
+    new = burned & ~before
+    sent = pulses[mark:]
+    whole = 0
+    for _, bit in sent[:-1]:
+        whole |= 1 << bit
+    if len(sent) != index + 1 or sent[-1][1] != cut_bit:
+        problems.append(f"{label}: {len(sent)} pulses logged, the cut was pulse {index} on bit {cut_bit}")
+    if new & ~planned:
+        problems.append(f"{label}: bits {hex(new & ~planned)} burned outside the pass")
+    if whole & ~new:
+        problems.append(f"{label}: full pulses on bits {hex(whole & ~new)} burned nothing")
+    if new & ~whole & ~(1 << cut_bit):
+        problems.append(f"{label}: bits {hex(new & ~whole & ~(1 << cut_bit))} burned with no pulse")
+    growth = counter_growth(bench, counts)
+    if growth["err_pulse_width"] > 1 or any(growth[name] for name in OTP_COUNTERS if name != "err_pulse_width"):
+        problems.append(f"{label}: OTP model counts grew by {growth}")
+
+    # the reload applies exactly what was burned
+    model.array = burned
+    model.clk_reset()
+    result = model.reload()
+    cleared_text = "-" if cleared is None else f"{cleared:.2f}"
+    print(f"{label}: pulse {index} of {burns} (bit {cut_bit}) cut {into} edges and {offset} ps in, rst_n low "
+          f"{low} cycles, address and bit 0 from {cleared_text} cycles after the fall, "
+          f"cut bit {'burned' if new >> cut_bit & 1 else 'blank'}, memories {members} programmed, "
+          f"reload trace {result.trace[-len(members) - 1:]}, counts grew by "
+          f"{ {name: number for name, number in growth.items() if number} }")
+    problems += await bench.check_image(f"{label} reload: ")
+    problems += bench.check_chain(f"{label} reload: ")
+    await check_fuse_segment(bench, problems, f"{label} reload: ")
+
+
+@cocotb.test()
+async def test_clk_reset_mid_pulse(dut):
+    """rst_n alone inside program pulses, swept over the cycles of the pulse and the time within a cycle: the
+    strobe falls with rst_n, address and bit hold for a cycle and read 0 after the reset until the reload
+    senses, the reload applies the bits actually burned, and a last pass appends and reloads the cumulative
+    repair."""
+    bench = MemBench(dut)
+    assert len(bench.mems) >= 8
+    await bench.start()
+    bench.watch_chain()
+    pulses = watch_pulses(bench)
+    rises = {"otp_prog": bench.watch_edges(dut.otp_prog), "otp_sense": bench.watch_edges(dut.otp_sense)}
+    problems = []
+    rng = random.Random(21)
+    for m, kind in FIRST_DEFECTS.items():
+        bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+    start_counts = otp_counters(bench)
+
+    # cut passes, each after a run that repairs the lost memories and one new one
+    for number, cut in enumerate(PULSE_CUTS):
+        if number:
+            m, kind = LATER_DEFECTS[number - 1]
+            bench.set_faults(m, fault_map(rng, bench.mems[m], kind))
+        await cut_pass(bench, problems, f"cut {number + 1}", cut, pulses, rises)
+
+    # a last pass runs to its end and appends
+    await bench.load_program(solid_program(), 0)
+    value = await bench.run()
+    problems += bench.check_mbist(value, "last pass run: ")
+    problems += await bench.check_image("last pass run: ")
+    if not any(bench.model.changed):
+        problems.append("scenario: the last cut lost no record, so the last pass programs nothing")
+    before = bench.model.array
+    counts = otp_counters(bench)
+    await bench.program_fuses()
+    bench.model.program()
+    if bench.model.full or not bench.model.array & ~before:
+        problems.append("model: the last pass does not append")
+    if bench.otp_words() != mm.array_to_words(bench.model.array):
+        problems.append("last pass: the OTP array differs from the model's")
+    growth = counter_growth(bench, counts)
+    if any(growth.values()):
+        problems.append(f"last pass: OTP model counts grew by {growth}")
+    await check_fuse_segment(bench, problems, "last pass: ")
+
+    # the final reload gives the cumulative repair, and every defective memory passes its retest
+    await reset_and_reload(bench, problems, "final reload")
+    defective = [m for m in range(len(bench.mems)) if bench.model.faults[m]]
+    bare = [m for m in defective if not bench.model.repairs[m]]
+    if bare:
+        problems.append(f"model: memories {bare} have no repair after the final reload")
+    await bench.load_program(solid_program(), 0)
+    await retest(bench, problems, "retest after the final reload")
+    if any(bench.model.mem_fail):
+        problems.append(f"model: the retest fails in memories {bench.model.mem_fail}")
+    growth = counter_growth(bench, start_counts)
+    if growth["err_pulse_width"] > len(PULSE_CUTS) or any(growth[name] for name in OTP_COUNTERS
+                                                          if name != "err_pulse_width"):
+        problems.append(f"OTP model counts over the test grew by {growth}")
+    finish(problems)
+
+
 async def update_dr_edge(dut, scans=2):
     """Wait for the TCK edge that enters Update-DR: tdo_en falls once per shift, IR first."""
     for _ in range(scans):
@@ -1502,7 +1729,8 @@ SMALL_LIST_TESTS = [
     "test_march_c", "test_two_shapes_one_step",
     "test_fuse_program_reload", "test_bad_spare_rows_three_passes", "test_program_with_reload", "test_fuse_full",
     "test_program_fills_during_run", "test_fuse_damaged_records",
-    "test_clk_reset_mid_run", "test_tap_access_after_clk_reset", "test_tck_reset_mid_run",
+    "test_clk_reset_mid_run", "test_clk_reset_mid_pulse", "test_tap_access_after_clk_reset",
+    "test_tck_reset_mid_run",
 ]
 
 

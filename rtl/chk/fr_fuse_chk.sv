@@ -47,6 +47,50 @@ module fr_fuse_chk #(
   end
   wire checking = rst_n && reset_seen_q;
 
+  // The OTP line rules hold across rst_n as well. They look two samples back,
+  // so they start two edges after the first edge in reset.
+  logic [1:0] otp_seen_q;
+  initial otp_seen_q = 2'b00;
+  always @(posedge clk) otp_seen_q <= {otp_seen_q[0], reset_seen_q};
+  wire otp_checking = otp_seen_q[1];
+
+  // Edges since rst_n was sampled low, held at 4 while it stays low. A reset
+  // clears the lines at the third or fourth of them.
+  logic [2:0] reset_edges_q;
+  logic zero_due_q;
+  initial begin
+    reset_edges_q = 3'd0;
+    zero_due_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (reset_edges_q == 3'd4) reset_edges_q <= rst_n ? 3'd0 : 3'd4;
+    else if (reset_edges_q != 3'd0) reset_edges_q <= reset_edges_q + 3'd1;
+    else if (!rst_n && $time != 0) reset_edges_q <= 3'd1;
+    zero_due_q <= (reset_edges_q == 3'd3);
+  end
+  wire reset_clear = (reset_edges_q >= 3'd3) && (otp_addr == '0) && (otp_bit == '0);
+
+  // previous samples of the OTP lines, [1] two samples back
+  logic [6:0] last_addr_q;
+  logic [4:0] last_bit_q;
+  logic [1:0] last_prog_q;
+  logic [1:0] last_sense_q;
+  logic last_rst_n_q;
+  always @(posedge clk) begin
+    last_addr_q  <= otp_addr;
+    last_bit_q   <= otp_bit;
+    last_prog_q  <= {last_prog_q[0], otp_prog};
+    last_sense_q <= {last_sense_q[0], otp_sense};
+    last_rst_n_q <= rst_n;
+  end
+
+  // A strobe that rst_n drops falls between edges, so when the first sample
+  // after a fall is in reset the window runs one sample longer.
+  wire lines_moved = (otp_addr != last_addr_q) || (otp_bit != last_bit_q);
+  wire prog_window = otp_prog || last_prog_q[0] || (last_prog_q[1] && !last_rst_n_q);
+  wire sense_window = otp_sense || last_sense_q[0] || (last_sense_q[1] && !last_rst_n_q);
+  wire strobe_rise = (otp_prog && !last_prog_q[0]) || (otp_sense && !last_sense_q[0]);
+
   // strobe lengths
   logic [8:0] prog_len_q;
   logic [8:0] sense_len_q;
@@ -110,17 +154,23 @@ module fr_fuse_chk #(
       otp_prog
   )));
 
+  // lines held from the cycle before a strobe rises until one cycle after it falls
   a_prog_address_stable :
-  assert property (@(posedge clk) disable iff (!checking) (otp_prog || $past(
-      otp_prog
-  )) |-> $stable(
-      otp_addr
-  ) && $stable(
-      otp_bit
-  ));
+  assert property (@(posedge clk) disable iff (!otp_checking) prog_window |-> !lines_moved);
 
   a_sense_address_stable :
-  assert property (@(posedge clk) disable iff (!checking) otp_sense |-> $stable(otp_addr));
+  assert property (@(posedge clk) disable iff (!otp_checking) sense_window |-> otp_addr == last_addr_q);
+
+  // Between operations the lines move only in the cycle before a strobe
+  // rises, or to zero when a reset clears them.
+  a_idle_lines :
+  assert property (@(posedge clk) disable iff (!otp_checking)
+      lines_moved && !reset_clear |=> strobe_rise || !rst_n);
+
+  // zero from the fourth edge after a reset until the first operation
+  a_reset_zero :
+  assert property (@(posedge clk) disable iff (!otp_checking)
+      zero_due_q |-> reset_clear || lines_moved || otp_prog || otp_sense);
 
   a_pulse_width :
   assert property (@(posedge clk) disable iff (!checking) (!otp_prog && $past(
