@@ -3,7 +3,9 @@ module fr_tap_chk #(
     parameter NUM_SEGS = 7,
     parameter SNAP_W = 592,
     parameter [SNAP_W-1:0] SNAP_RESET = '0,
-    parameter FIRST_SNAPSHOT_EDGE = 9
+    parameter RESET_VIEW_EDGE = 3,
+    parameter FIRST_SNAPSHOT_EDGE = 10,
+    parameter TRST_SNAPSHOT_EDGE = 9
 ) (
     input logic                tck,
     input logic                trst_n,
@@ -17,7 +19,6 @@ module fr_tap_chk #(
     input logic                upd_valid,
     input logic                upd_ready,
     input logic [NUM_SEGS-1:0] upd_pending,
-    input logic                upd_src_rst_n,
     input logic                clk,
     input logic                rst_n,
     input logic [NUM_SEGS-1:0] tap_wr_valid,
@@ -67,14 +68,20 @@ module fr_tap_chk #(
 
   // Update queue pace. With clk at its rated speed the clk half of each
   // handshake phase ends within one TCK cycle, so an update is taken every
-  // sixth TCK edge while more are queued. The handshake's own TCK reset
-  // stays low for two edges after either reset, which ends an attempt that a
-  // reset cut even when TCK was stopped through it.
+  // sixth TCK edge while more are queued. A clk reset can cut an attempt, so
+  // the check skips the 12 TCK edges after rst_n was last low, which cover the
+  // TCK side seeing the reset and then its release.
   wire upd_take = upd_valid && upd_ready;
+  logic [3:0] clk_quiet_edges;
+
+  always @(posedge tck or negedge rst_n) begin
+    if (!rst_n) clk_quiet_edges <= 4'd0;
+    else if (clk_quiet_edges != 4'hf) clk_quiet_edges <= clk_quiet_edges + 4'd1;
+  end
 
   take_every_sixth_edge :
   assert property (@(posedge tck)
-      disable iff (!upd_src_rst_n || !tck_reset_seen || !clk_reset_seen)
+      disable iff (!tck_rst_n || !tck_reset_seen || !clk_reset_seen || clk_quiet_edges < 4'd12)
       upd_take |=> !upd_ready [* 5] ##1 upd_ready);
 
   // Only a take empties a queue slot, so a TMS reset keeps queued updates.
@@ -93,9 +100,6 @@ module fr_tap_chk #(
   // an asynchronous reset that is already low at time zero leaves the flops
   // behind the reset synchronizers at their random initial values until then.
   logic view_checking;
-  logic fresh_since_clk_reset;
-  logic fresh_since_either_reset;
-  logic [3:0] release_edges;
 
   initial view_checking = 1'b0;
 
@@ -103,37 +107,77 @@ module fr_tap_chk #(
     if (!rst_n && $time != 0) view_checking <= 1'b1;
   end
 
-  always @(posedge tck or negedge rst_n) begin
-    if (!rst_n) fresh_since_clk_reset <= 1'b0;
-    else if (snapshot_valid) fresh_since_clk_reset <= 1'b1;
+  // TCK edges since rst_n fell, since both resets were last high, and whether
+  // a copy has landed that was taken after the later of the two. A copy seen
+  // on the RESET_VIEW_EDGE-th edge after rst_n falls or later was taken after
+  // the TCK side saw the reset, and an earlier one was taken before it.
+  integer tck_edges;
+  integer fall_mark;
+  logic [3:0] release_edges;
+  logic tck_cleared;
+  logic landed;
+  wire [31:0] fall_edges = tck_edges - fall_mark;
+  wire lands = snapshot_valid && fall_edges >= RESET_VIEW_EDGE;
+
+  initial begin
+    tck_edges = 0;
+    fall_mark = -16;
   end
 
-  // TCK edges since both resets were last high, and a snapshot landed since then
-  always @(posedge tck or negedge rst_n or negedge trst_n) begin
-    if (!rst_n || !trst_n) begin
-      release_edges <= 4'd0;
-      fresh_since_either_reset <= 1'b0;
-    end else begin
-      if (release_edges != 4'hf) release_edges <= release_edges + 4'd1;
-      if (snapshot_valid) fresh_since_either_reset <= 1'b1;
-    end
+  always @(posedge tck) begin
+    tck_edges <= tck_edges + 1;
   end
 
-  // From the first TCK edge after rst_n falls until a snapshot lands, every
-  // capture reads the clk side's reset state, and after it the latest copy.
+  always @(negedge rst_n) begin
+    fall_mark <= tck_edges;
+  end
+
+  always @(posedge tck or negedge rst_n or negedge tck_rst_n) begin
+    if (!rst_n || !tck_rst_n) release_edges <= 4'd0;
+    else if (release_edges != 4'hf) release_edges <= release_edges + 4'd1;
+  end
+
+  always @(posedge tck or negedge rst_n or negedge tck_rst_n) begin
+    if (!rst_n || !tck_rst_n) landed <= 1'b0;
+    else if (lands) landed <= 1'b1;
+  end
+
+  always @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) tck_cleared <= 1'b1;
+    else if (lands) tck_cleared <= 1'b0;
+  end
+
+  // From the RESET_VIEW_EDGE-th TCK edge after rst_n falls, and after a TCK
+  // reset, every capture reads the clk side's reset state until a copy lands,
+  // and the latest copy from then on.
   reset_view_until_snapshot :
-  assert property (@(posedge tck) disable iff (!view_checking)
-      !fresh_since_clk_reset |-> snapshot == SNAP_RESET);
+  assert property (@(posedge tck) disable iff (!view_checking || !tck_rst_n)
+      (fall_edges >= RESET_VIEW_EDGE - 1 || tck_cleared) && !landed && !lands |->
+      snapshot == SNAP_RESET);
 
   live_view_after_snapshot :
-  assert property (@(posedge tck) disable iff (!view_checking)
-      fresh_since_clk_reset |-> snapshot == snapshot_copy);
+  assert property (@(posedge tck) disable iff (!view_checking || !tck_rst_n)
+      landed || lands |-> snapshot == snapshot_copy);
 
-  // A capture on the ninth TCK edge after the later reset release reads a
-  // snapshot taken after it.
+  // A capture on the FIRST_SNAPSHOT_EDGE-th TCK edge after the later of rst_n
+  // and the TCK side's own reset rises reads a copy taken after it.
   first_snapshot_in_time :
-  assert property (@(posedge tck) disable iff (!view_checking || !rst_n || !trst_n)
-      release_edges >= 4'(FIRST_SNAPSHOT_EDGE - 1) |-> fresh_since_either_reset);
+  assert property (@(posedge tck) disable iff (!view_checking || !rst_n || !tck_rst_n)
+      release_edges >= 4'(FIRST_SNAPSHOT_EDGE - 1) |-> landed || lands);
+
+  // After trst_n alone, counted from trst_n, the same holds from the
+  // TRST_SNAPSHOT_EDGE-th TCK edge.
+  logic [3:0] trst_edges;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) trst_edges <= 4'd0;
+    else if (trst_edges != 4'hf) trst_edges <= trst_edges + 4'd1;
+  end
+
+  first_snapshot_after_trst :
+  assert property (@(posedge tck)
+      disable iff (!view_checking || !trst_n || clk_quiet_edges != 4'hf)
+      trst_edges >= 4'(TRST_SNAPSHOT_EDGE - 1) |-> landed || lands);
 
 endmodule
 
@@ -154,7 +198,6 @@ bind fr_tap fr_tap_chk #(
     .upd_valid      (upd_valid),
     .upd_ready      (upd_ready),
     .upd_pending    (u_segnet.pending_q),
-    .upd_src_rst_n  (u_upd_hs.src_hs_rst_n),
     .clk            (clk),
     .rst_n          (rst_n),
     .tap_wr_valid   (tap_wr_valid),

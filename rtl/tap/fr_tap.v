@@ -1,9 +1,8 @@
 // IEEE 1149.1 TAP with IDCODE, BYPASS, SNAPSHOT and the SEGNET segment network.
 // Segment updates are held on the TCK side at Update-DR and cross to clk one at a
 // time through a handshake, where each pulses its tap_wr_valid bit for one cycle.
-// The clk side read views cross the other way as one snapshot that is refreshed
-// continuously, and Capture-DR loads from the latest copy, or from the clk side's
-// reset state while a clk reset has left no fresh copy.
+// The clk side read views cross the other way as one snapshot, refreshed all the
+// time, and Capture-DR reads the latest copy, or the clk side's reset state.
 module fr_tap (
     tck,
     trst_n,
@@ -154,7 +153,7 @@ module fr_tap (
   wire [SNAP_W-1:0] snapshot_src;
   wire [SNAP_W-1:0] snapshot_copy;
   wire snapshot_valid;
-  wire snap_rst_n;
+  wire snapshot_clk_up;
   reg snapshot_live_q;
 
   wire upd_dst_valid;
@@ -162,9 +161,10 @@ module fr_tap (
   wire [SEG_ID_W-1:0] upd_dst_id;
   reg [FR_TOP_UPD_COUNT_W-1:0] upd_count_q;
 
-  // The snapshot source is always valid, so its ready is not needed.
+  // The snapshot is always offered, and the clk side needs no view of trst_n.
   /* verilator lint_off UNUSEDSIGNAL */
   wire snapshot_ready;
+  wire upd_tck_up;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar i;
@@ -286,17 +286,19 @@ module fr_tap (
 
   // updates to the clk side
   fr_hs #(
-      .WIDTH(UPD_W)
+      .WIDTH   (UPD_W),
+      .SLOW_DST(0)
   ) u_upd_hs (
-      .src_clk  (tck),
-      .src_rst_n(tck_rst_n),
-      .src_valid(upd_valid),
-      .src_ready(upd_ready),
-      .src_data (upd_data),
-      .dst_clk  (clk),
-      .dst_rst_n(rst_n),
-      .dst_valid(upd_dst_valid),
-      .dst_data (upd_dst_data)
+      .src_clk   (tck),
+      .src_rst_n (tck_rst_n),
+      .src_valid (upd_valid),
+      .src_ready (upd_ready),
+      .src_data  (upd_data),
+      .dst_clk   (clk),
+      .dst_rst_n (rst_n),
+      .dst_valid (upd_dst_valid),
+      .dst_data  (upd_dst_data),
+      .dst_src_up(upd_tck_up)
   );
 
   assign upd_dst_id = upd_dst_data[UPD_W-1-:SEG_ID_W];
@@ -321,36 +323,37 @@ module fr_tap (
     seg_lbist_rd, seg_fuse_rd, seg_bira_rd, seg_mbist_rd, seg_cap_rd, seg_host_rd, seg_top_rd
   };
 
+  // The clk side is the faster one here, so its source waits for the TCK
+  // side's acknowledge after a clk reset (SLOW_DST).
   fr_hs #(
-      .WIDTH(SNAP_W)
+      .WIDTH   (SNAP_W),
+      .SLOW_DST(1)
   ) u_snap_hs (
-      .src_clk  (clk),
-      .src_rst_n(rst_n),
-      .src_valid(1'b1),
-      .src_ready(snapshot_ready),
-      .src_data (snapshot_src),
-      .dst_clk  (tck),
-      .dst_rst_n(tck_rst_n),
-      .dst_valid(snapshot_valid),
-      .dst_data (snapshot_copy)
+      .src_clk   (clk),
+      .src_rst_n (rst_n),
+      .src_valid (1'b1),
+      .src_ready (snapshot_ready),
+      .src_data  (snapshot_src),
+      .dst_clk   (tck),
+      .dst_rst_n (tck_rst_n),
+      .dst_valid (snapshot_valid),
+      .dst_data  (snapshot_copy),
+      .dst_src_up(snapshot_clk_up)
   );
 
   // reset view during a clk reset
-  // The copy keeps the status from before a clk reset, so Capture-DR reads the
-  // reset state from the moment rst_n falls until the first snapshot after the
-  // reset lands. The flag clears asynchronously and leaves reset on TCK before
-  // the handshake can deliver.
-  fr_rst_sync u_snap_rst_sync (
-      .clk      (tck),
-      .rst_n_in (rst_n),
-      .rst_n_out(snap_rst_n)
-  );
-
-  always @(posedge tck or negedge snap_rst_n) begin
-    if (!snap_rst_n) snapshot_live_q <= 1'b0;
+  // The copy keeps the status from before a clk reset. Capture-DR reads the
+  // reset state while the crossing's view shows the clk side in reset, and
+  // after it until a copy taken after the reset lands. The flag and the view
+  // change only on TCK edges, and a copy taken before the view fell was loaded
+  // whole from a source that its reset had frozen.
+  always @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) snapshot_live_q <= 1'b0;
+    else if (!snapshot_clk_up) snapshot_live_q <= 1'b0;
     else if (snapshot_valid) snapshot_live_q <= 1'b1;
   end
 
-  assign snapshot = snapshot_live_q ? snapshot_copy : SNAP_RESET;
+  assign snapshot = (snapshot_clk_up && (snapshot_live_q || snapshot_valid)) ?
+      snapshot_copy : SNAP_RESET;
 
 endmodule
