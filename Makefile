@@ -23,14 +23,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 lint-checkers:
 	@echo "lint checkers: verilator, slang"
-	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_top
+	@verilator --lint-only -Wall rtl/lint.vlt rtl/chk/fr_chk.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_top
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_top
 
 # the core wrapper sits outside fr_top, so it is linted and elaborated as a top of its own
 lint-fr_wrap:
 	@echo "lint fr_wrap: verilator, slang"
 	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f --top-module fr_wrap
-	@verilator --lint-only -Wall rtl/lint.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_wrap
+	@verilator --lint-only -Wall rtl/lint.vlt rtl/chk/fr_chk.vlt -f rtl/fr_top.f -f rtl/fr_chk.f --top-module fr_wrap
 	@slang -q -f rtl/fr_top.f --top fr_wrap
 	@slang -q -f rtl/fr_top.f -f rtl/fr_chk.f --top fr_wrap
 

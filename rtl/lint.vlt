@@ -7,8 +7,6 @@ lint_off -rule LATCH -file "*fr_cg.v"
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*mem_wdata*"
 // The capture busy flag is read through the capture segment, not at the top.
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*cap_busy*"
-// The bound checkers sample the resets in disable iff, which Verilator counts as a synchronous use.
-lint_off -rule SYNCASYNCNET
 // The AXI cache, protection, QoS and lock attributes are ignored by the port.
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*lock*"
 lint_off -rule UNUSEDSIGNAL -file "*fr_top.v" -match "*axi_*cache*"

@@ -76,7 +76,6 @@ module fr_lbist_chk (
   wire [15:0] run_flush_len = granted ? flush_len_q : run_flush_len_q;
   wire [15:0] run_patterns = granted ? patterns : run_patterns_q;
   wire abort_write = tap_wr_lbist && tap_wr_lbist_data[FR_LB_ABORT];
-  wire start_write = tap_wr_lbist && tap_wr_lbist_data[FR_LB_START] && !abort_write;
   wire abort_seen = abort_seen_q || abort_write;
   wire start_accepted = lb_pending && !pending_q;
   wire [31:0] headers = granted ? 0 : headers_q;
