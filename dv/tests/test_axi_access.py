@@ -783,6 +783,41 @@ async def assert_rst(bench):
     bench.scan.assert_reset()
     return bench.cycle
 
+class PortReset:
+    """axi_rst_n pulses on an AxiBench. The port runs on until its synchronized reset clears it on the second
+    rising clk edge after the fall, so its outputs must be low only from that edge, and the monitor's reports
+    of a VALID still high before it are set aside."""
+
+    def __init__(self, axi):
+        self.axi = axi
+        self.falls = []
+
+    async def pulse(self, cycles=4):
+        """axi_rst_n falls 100 ps after the next rising clk edge and rises on a falling edge at least cycles
+        cycles later. Returns the port outputs (VALID or READY) seen high from the second edge after the fall."""
+        axi = self.axi
+        await axi.assert_axi_reset()
+        fall = axi.cycle
+        self.falls.append(fall)
+        seen = set()
+        while axi.cycle < fall + cycles:
+            await FallingEdge(axi.clk)
+            if axi.cycle >= fall + 2:
+                seen |= axi.port_outputs_high()
+        await axi.release_axi_reset()
+        return seen
+
+    def check(self):
+        """The bench's protocol check, less a VALID still high in the two cycles that follow a fall."""
+        problems = []
+        for text in self.axi.violations:
+            cycle = int(text.split(":")[0].split()[1])
+            if text.endswith("while axi_rst_n is low") and any(0 <= cycle - fall <= 1 for fall in self.falls):
+                continue
+            problems.append(text)
+        assert not problems, "AXI protocol: " + "; ".join(problems[:8])
+
+
 async def keep_words(bench, packets):
     """SOURCE 1 and KEEP 1, then packets whose returns fill PKT_OUT; returns the words kept by the model."""
     await bench.set_source(1, keep=1)
@@ -817,7 +852,9 @@ async def test_rst_mid_burst(dut):
         after = 0
         while after < 8:
             await FallingEdge(dut.clk)
-            high |= {name for name in ("axi_awready", "axi_arready") if getattr(dut, name).value == 1}
+            # the port sees rst_n from the second edge after the fall
+            if axi.cycle - fall >= 2:
+                high |= {name for name in ("axi_awready", "axi_arready") if getattr(dut, name).value == 1}
             if task.done():
                 after += 1
                 high |= axi.port_outputs_high()
@@ -899,8 +936,8 @@ async def test_rst_mid_burst(dut):
 
 @cocotb.test()
 async def test_first_access_after_rst(dut):
-    """An address offered through rst_n is taken in the first cycle after the synchronized release, and
-    answered with the reset state; a write offered the same way likewise."""
+    """An address offered through rst_n is taken on the seventh clk edge after rst_n rises, the fifth after
+    the synchronized release, and answered with the reset state; a write offered the same way likewise."""
     bench = InField(dut, 28)
     await bench.start()
     axi = bench.axi
@@ -918,10 +955,10 @@ async def test_first_access_after_rst(dut):
         bench.scan.reset_released()
         record = await task
         bench.model.clk_reset()
-        # rst_n rises before edge rise + 1, the logic leaves reset on rise + 2, and the first cycle after
-        # that ends on rise + 3, the handshake the monitor logs as cycle rise + 2
+        # rst_n rises before edge rise + 1, the logic leaves reset on rise + 2, the port sees that on rise + 6,
+        # and the handshake on the seventh edge, rise + 7, is the one the monitor logs as rise + 6
         taken = record.address_cycle - rise
-        if taken != 2:
+        if taken != 6:
             problems.append(f"{'write' if write else 'read'}: address taken {taken + 1} edges after rst_n rose")
         if write:
             bench.model.image_write(1, 0xC0DE_0002)
@@ -944,6 +981,7 @@ async def test_axi_rst(dut):
     bench = InField(dut, 29)
     await bench.start()
     axi, model, rng = bench.axi, bench.model, bench.rng
+    resets = PortReset(axi)
     problems = []
 
     # PKT_IN burst cut by axi_rst_n: the words taken by W handshakes all reach the head
@@ -953,7 +991,7 @@ async def test_axi_rst(dut):
     base = await axi.in_taken()
     task = cocotb.start_soon(axi.pkt_in(words, awid=2))
     await axi.cycles(60)
-    seen = await axi.axi_reset()
+    seen = await resets.pulse()
     record = await task
     axi.stalls(rng)
     accepted = len(record.w_cycles)
@@ -981,7 +1019,7 @@ async def test_axi_rst(dut):
     while not axi.bursts[-1].beats:
         await axi.cycles(1)
     await axi.cycles(8)
-    seen = await axi.axi_reset()
+    seen = await resets.pulse()
     record = await task
     axi.stalls(rng)
     delivered = len(record.beats)
@@ -998,7 +1036,7 @@ async def test_axi_rst(dut):
     model.kept.clear()
     if not status.source or not status.keep:
         problems.append(f"STATUS after axi_rst_n lost SOURCE or KEEP: {status}")
-    axi.check()
+    resets.check()
     finish(problems)
 
 
@@ -1042,6 +1080,7 @@ async def test_first_access_after_axi_rst(dut):
     bench = InField(dut, 33)
     await bench.start()
     axi = bench.axi
+    resets = PortReset(axi)
     problems = []
     for label, burst in (("idle", None), ("in a read burst", "read"), ("in a write burst", "write")):
         task = None
@@ -1052,7 +1091,7 @@ async def test_first_access_after_axi_rst(dut):
             axi.stalls(bench.rng, write=0.8)
             task = cocotb.start_soon(axi.write(am.IMAGE, [1] * 16, burst=am.FIXED, awid=1))
         await axi.cycles(6)
-        await axi.axi_reset()
+        await resets.pulse()
         if task is not None:
             await task
         axi.stalls(bench.rng)
@@ -1066,7 +1105,7 @@ async def test_first_access_after_axi_rst(dut):
         if write.resp != am.OKAY:
             problems.append(f"{label}: first write after axi_rst_n answered {fr_axi.RESP_NAMES[write.resp]}")
         dut._log.info(f"{label}: first address taken {edges} edges after axi_rst_n rose")
-    axi.check()
+    resets.check()
     finish(problems)
 
 

@@ -937,7 +937,7 @@ def wait_update(seg, data=0):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_core_reset(dut):
     """rst_n alone: bursts in flight finish with SLVERR, queues, IN_TAKEN, image and slot are cleared,
-    no address is taken while it is low, and one is taken in the first cycle after it."""
+    no address is taken while the port sees it low, and one is taken in the third cycle after it."""
     env, port, rng = await start(dut, seed=12)
     await source_to_axi(env)
     env.ret_words.extend(rng.getrandbits(32) for _ in range(6))
@@ -952,16 +952,18 @@ async def test_core_reset(dut):
         e.reset_units()
         e.flags.update(source=0, keep=0, lbist_busy=0)
 
-    async def release_core_reset(cycles):
-        for _ in range(cycles):
+    async def release_core_reset(cycles, fresh=False):
+        # the port sees a fresh rst_n from the second edge after it falls
+        for index in range(cycles):
             await FallingEdge(dut.clk)
-            assert int(dut.axi_awready.value) == 0 and int(dut.axi_arready.value) == 0
+            if index or not fresh:
+                assert int(dut.axi_awready.value) == 0 and int(dut.axi_arready.value) == 0
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
 
     async def core_reset(cycles):
         assert_core_reset(env)
-        await release_core_reset(cycles)
+        await release_core_reset(cycles, fresh=True)
 
     # a PKT_IN burst with the head stalled, reset in the middle
     env.ready_prob = 0.0
@@ -985,6 +987,7 @@ async def test_core_reset(dut):
     write = cocotb.start_soon(port.write(IMAGE + 4, [5, 6, 7, 8, 9, 10, 11, 12], burst=FIXED, awid=4))
     read = cocotb.start_soon(port.read(IMAGE, 64, burst=FIXED, arid=5))
     await env.cycles(12)
+    fall = env.cycle
     await core_reset(3)
     beats = await read
     assert await write == SLVERR
@@ -994,7 +997,9 @@ async def test_core_reset(dut):
     okay = [b for b in beats if b[1] == OKAY]
     assert okay and len(okay) < 64
     assert beats[len(okay):] == [(0, SLVERR)] * (64 - len(okay))
-    assert all(d == 1 for d, _ in okay)
+    # a beat of the cycles before the port sees rst_n can read any mix of the old word and the reset zero
+    cycles = [b[0] for b in env.r_beats if b[1] == 5][-64:]
+    assert all(d == 1 or (d == 0 and cycle >= fall) for (d, _), cycle in zip(okay, cycles))
     assert [d for d, _ in await port.read(IMAGE, 4)] == [0, 0, 0, 0], "no beat after the reset is written"
     expect_beats(await port.read(ID, 1, arid=5), [(IDCODE, OKAY)], "next read on the same ID")
 
@@ -1033,12 +1038,16 @@ async def test_core_reset(dut):
     await env.cycles(10)
     assert [p[1] for p in env.pulses[count:]] == [3]
 
-    # addresses are taken in the first cycle after the release
+    # addresses are taken in the fifth cycle after the release, once the port's reset synchronizer and the
+    # fr_sync2 behind it have seen it
     dut.rst_n.value = 0
     await env.cycles(3)
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     read = cocotb.start_soon(port.read(ID, 1))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        assert int(dut.axi_awready.value) == 0 and int(dut.axi_arready.value) == 0
     await FallingEdge(dut.clk)
     assert int(dut.axi_awready.value) == 1 and int(dut.axi_arready.value) == 1
     expect_beats(await read, [(IDCODE, OKAY)], "first read after the release")
@@ -1052,11 +1061,12 @@ async def test_port_reset(dut):
     await source_to_axi(env)
 
     async def port_reset(cycles=4):
+        # the port's synchronized reset clears it on the second edge after the fall
         dut.axi_rst_n.value = 0
-        for _ in range(cycles):
+        for index in range(cycles):
             await FallingEdge(dut.clk)
-            assert not any(int(getattr(dut, f"axi_{n}").value)
-                           for n in ("awready", "wready", "bvalid", "arready", "rvalid"))
+            assert not index or not any(int(getattr(dut, f"axi_{n}").value)
+                                        for n in ("awready", "wready", "bvalid", "arready", "rvalid"))
         dut.axi_rst_n.value = 1
         await env.cycles(4)
 
@@ -1072,7 +1082,7 @@ async def test_port_reset(dut):
     assert env.head_words == words[:IN_DEPTH]
     assert await port.read_word(IN_TAKEN) == IN_DEPTH
 
-    # PKT_OUT words stay, but the one a read beat had fetched is lost
+    # PKT_OUT words stay, less at most the one a read beat had fetched
     words = [rng.getrandbits(32) for _ in range(10)]
     env.ret_words.extend(words)
     await env.wait_for(lambda: not env.ret_words)
@@ -1083,7 +1093,7 @@ async def test_port_reset(dut):
     await port_reset()
     set_r_stalls(port, None)
     beats = await port.read(PKT_OUT, 10)
-    assert [d for d, r in beats if r == OKAY] == words[1:]
+    assert [d for d, r in beats if r == OKAY] in (words, words[1:])
 
     # an UPDATE whose pulse waits is dropped
     count = len(env.pulses)

@@ -25,11 +25,11 @@ export TMPDIR := /tmp
 # few that the mutant may leave apart, and each of those tied to the state in
 # which it is not read. Both copies start in reset, with the registers that
 # have no reset starting at any value that is the same in both.
-PROVED := M26 M17 M19 M31 M05 M51
+PROVED := M26 M17 M19 M31 M05 M51 M54
 DIFFERENT := M11 M23 M36
 CONTROLS := M26-control M26-gating M36-control M36-identity M11-identity \
   M17-control M17-free M19-control host-identity M31-control M31-identity M05-control \
-  M51-control
+  M51-control M54-control
 
 .PHONY: all controls clean $(PROVED) $(DIFFERENT) $(CONTROLS)
 
@@ -83,7 +83,7 @@ M36: OTP_ARGS := --id M36
 M36: OTP_EXPECT := partitions not equivalent
 M36-control: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "addr_q <= {FR_OTP_ADDR_W{1'b0}};" "addr_q <= {FR_OTP_ADDR_W{1'b1}};"
 M36-control: OTP_EXPECT := partitions not equivalent
-M36-identity: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "bit_q   <= op_bit;" "bit_q   <= op_bit;"
+M36-identity: OTP_ARGS := --file rtl/mem/fr_fuse_otp.v --edit "bit_q  <= op_bit;" "bit_q  <= op_bit;"
 M36-identity: OTP_EXPECT := DONE (PASS, rc=0)
 
 M36 M36-control M36-identity:
@@ -185,7 +185,17 @@ M51-control: WR_TASK := bmc
 M51-control: WR_ARGS := --id M51 --edit "word_q <= aw_word;" "word_q <= word_q;"
 M51-control: WR_EXPECT := FAIL
 
-M51 M51-control:
+# M54 is the reset value of the UPDATE gap count. The port leaves every reset
+# with its view of rst_n low, which forces the count to zero at the first edge,
+# so the reset value is never read. The control drops that forcing.
+M54: WR_TASK := prove
+M54: WR_ARGS := --id M54
+M54: WR_EXPECT := PASS
+M54-control: WR_TASK := bmc
+M54-control: WR_ARGS := --id M54 --edit "if (!core_rst_n) gap_next = {GAP_W{1'b0}};" "if (1'b0) gap_next = {GAP_W{1'b0}};"
+M54-control: WR_EXPECT := FAIL
+
+M51 M51-control M54 M54-control:
 	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
 	$(PYTHON) mutate.py $(WR_ARGS) --rename fr_axi_wr fr_axi_wr_mutant --out $(BUILD)/$@/mutant/fr_axi_wr_mutant.v
 	cp fr_axi_wr_miter.sby $(BUILD)/$@/run.sby

@@ -2,7 +2,7 @@
 module fr_axi_wr_miter (
     input wire        clk,
     input wire        port_rst_in_n,
-    input wire        rst_in_n,
+    input wire        core_rst_in_n,
     input wire        port_open,
     input wire        axi_en,
     input wire [ 3:0] axi_awid,
@@ -27,7 +27,23 @@ module fr_axi_wr_miter (
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   wire port_rst_n = started && port_rst_in_n;
-  wire rst_n = started && rst_in_n;
+
+  // rst_n reaches the port as in fr_axi, through two flops that the port's
+  // reset clears, so it reads low for two edges after every port reset
+  reg core_meta_q;
+  reg core_sync_q;
+
+  always @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      core_meta_q <= 1'b0;
+      core_sync_q <= 1'b0;
+    end else begin
+      core_meta_q <= core_rst_in_n;
+      core_sync_q <= core_meta_q;
+    end
+  end
+
+  wire core_rst_n = core_sync_q;
 
   wire        gold_awready;
   wire        gold_wready;
@@ -57,7 +73,7 @@ module fr_axi_wr_miter (
       .clk          (clk),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
-      .rst_n        (rst_n),
+      .core_rst_n   (core_rst_n),
       .axi_en       (axi_en),
       .axi_awid     (axi_awid),
       .axi_awaddr   (axi_awaddr),
@@ -92,7 +108,7 @@ module fr_axi_wr_miter (
       .clk          (clk),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
-      .rst_n        (rst_n),
+      .core_rst_n   (core_rst_n),
       .axi_en       (axi_en),
       .axi_awid     (axi_awid),
       .axi_awaddr   (axi_awaddr),
@@ -129,18 +145,21 @@ module fr_axi_wr_miter (
       (gold_in_strobe_cut == gate_in_strobe_cut) && (gold_image_we == gate_image_we) &&
       (gold_upd_req == gate_upd_req) && (gold_upd_seg == gate_upd_seg);
 
-  // Every register but the beat address is the same in both copies. The
-  // address is loaded by each address handshake and read only with a beat,
-  // so the copies may hold different addresses only while no burst is open.
+  // Every register but the beat address and the gap count is the same in both
+  // copies. The address is loaded by each address handshake and read only
+  // with a beat, so the copies may hold different addresses only while no
+  // burst is open. The gap count is cleared while the port sees rst_n low, so
+  // the copies may hold different counts only then.
   wire same_state =
       (u_gold.busy_q == u_gate.busy_q) && (u_gold.data_q == u_gate.data_q) &&
       (u_gold.queue_q == u_gate.queue_q) && (u_gold.drop_q == u_gate.drop_q) &&
       (u_gold.err_q == u_gate.err_q) && (u_gold.incr_q == u_gate.incr_q) &&
       (u_gold.id_q == u_gate.id_q) && (u_gold.wready_q == u_gate.wready_q) &&
       (u_gold.bvalid_q == u_gate.bvalid_q) && (u_gold.bresp_q == u_gate.bresp_q) &&
-      (u_gold.req_q == u_gate.req_q) && (u_gold.seg_q == u_gate.seg_q) &&
-      (u_gold.gap_q == u_gate.gap_q);
+      (u_gold.req_q == u_gate.req_q) && (u_gold.grant_q == u_gate.grant_q) &&
+      (u_gold.seg_q == u_gate.seg_q);
   wire same_word = (u_gold.word_q == u_gate.word_q);
+  wire same_gap = (u_gold.gap_q == u_gate.gap_q);
 
   always @* begin
     if (started) begin
@@ -148,6 +167,7 @@ module fr_axi_wr_miter (
 `ifdef MATCH_STATE
       assert (same_state);
       if (!same_word) assert (!u_gold.busy_q && !u_gold.data_q && !u_gold.wready_q);
+      if (!same_gap) assert (!core_rst_n);
 `endif
     end
   end

@@ -3,11 +3,11 @@
 # reset, while the strobes are low.
 
 [gold]
-read_slang -I ../../../rtl/include ../../../rtl/mem/fr_fuse_otp.v --top fr_fuse_otp
+read_slang -I ../../../rtl/include ../../../rtl/wrap/fr_rst_sync.v ../../../rtl/wrap/fr_sync2.v ../../../rtl/mem/fr_fuse_otp.v --top fr_fuse_otp
 prep -top fr_fuse_otp
 
 [gate]
-read_slang -I ../../../rtl/include mutant/fr_fuse_otp.v --top fr_fuse_otp
+read_slang -I ../../../rtl/include ../../../rtl/wrap/fr_rst_sync.v ../../../rtl/wrap/fr_sync2.v mutant/fr_fuse_otp.v --top fr_fuse_otp
 prep -top fr_fuse_otp
 
 [collect fr_fuse_otp]

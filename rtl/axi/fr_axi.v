@@ -1,8 +1,10 @@
 // AXI4 subordinate for in-field access. The port's handshake and response
 // state runs on the interconnect's reset, while the image, the queues and the
 // update bus behind it run on rst_n, so a reset of either side alone ends
-// cleanly. Register bursts reach the segments through the image and the
-// update bus, and queue bursts feed the head and drain the returned words.
+// cleanly. The port takes both resets through synchronizers, so what it sends
+// to the queues changes only at clk edges. Register bursts reach the segments
+// through the image and the update bus, and queue bursts feed the head and
+// drain the returned words.
 module fr_axi (
     clk,
     rst_n,
@@ -130,14 +132,44 @@ module fr_axi (
   input wire [FR_WORD_W-1:0] pk_ret_data;
   output wire [FR_AXI_RET_W-1:0] pk_out_free;
 
-  // port reset and enable
+  // port reset, rst_n as the port sees it, and the enable
   wire port_rst_n;
+  wire core_caught_n;
+  wire core_rst_n;
   wire en_sync;
 
-  fr_rst_sync u_port_rst_sync (
+  // axi_rst_n passes a plain two-flop synchronizer, so the port state clears
+  // just after a clk edge and the queues never see its strobes change between
+  // edges. The synchronizer clears at once only while rst_n is low as well,
+  // when the queues are in reset themselves.
+  wire port_sync_rst_n = axi_rst_n || rst_n;
+
+  fr_sync2 #(
+      .RESET_VALUE(1'b0)
+  ) u_port_rst_sync (
+      .clk  (clk),
+      .rst_n(port_sync_rst_n),
+      .d    (axi_rst_n),
+      .q    (port_rst_n)
+  );
+
+  // The port sees rst_n at a clk edge as well. We never sample rst_n itself,
+  // which is an asynchronous reset everywhere else. The reset synchronizer
+  // catches a pulse of any width and holds it, and the fr_sync2 after it moves
+  // its fall onto a clk edge.
+  fr_rst_sync u_core_rst_catch (
       .clk      (clk),
-      .rst_n_in (axi_rst_n),
-      .rst_n_out(port_rst_n)
+      .rst_n_in (rst_n),
+      .rst_n_out(core_caught_n)
+  );
+
+  fr_sync2 #(
+      .RESET_VALUE(1'b0)
+  ) u_core_rst_sync (
+      .clk  (clk),
+      .rst_n(port_rst_n),
+      .d    (core_caught_n),
+      .q    (core_rst_n)
   );
 
   fr_sync2 u_en_sync (
@@ -162,6 +194,23 @@ module fr_axi (
   wire source_active = seg_host_rd[FR_HOST_SOURCE_ACTIVE];
   wire lbist_busy = seg_lbist_rd[FR_LB_BUSY];
 
+  // Handshake outputs. AXI wants every VALID and READY low during reset,
+  // while the port state clears two edges after axi_rst_n falls. The master
+  // is reset by axi_rst_n as well, so these outputs drop with it at once.
+  wire port_awready;
+  wire port_wready;
+  wire port_bvalid;
+  wire port_arready;
+  wire port_rvalid;
+  wire port_rlast;
+
+  assign axi_awready = port_awready && axi_rst_n;
+  assign axi_wready  = port_wready && axi_rst_n;
+  assign axi_bvalid  = port_bvalid && axi_rst_n;
+  assign axi_arready = port_arready && axi_rst_n;
+  assign axi_rvalid  = port_rvalid && axi_rst_n;
+  assign axi_rlast   = port_rlast && axi_rst_n;
+
   // write channels
   wire in_store;
   wire in_push;
@@ -178,7 +227,7 @@ module fr_axi (
       .clk          (clk),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
-      .rst_n        (rst_n),
+      .core_rst_n   (core_rst_n),
       .axi_en       (en_sync),
       .axi_awid     (axi_awid),
       .axi_awaddr   (axi_awaddr),
@@ -186,15 +235,15 @@ module fr_axi (
       .axi_awsize   (axi_awsize),
       .axi_awburst  (axi_awburst),
       .axi_awvalid  (axi_awvalid),
-      .axi_awready  (axi_awready),
+      .axi_awready  (port_awready),
       .axi_wdata    (axi_wdata),
       .axi_wstrb    (axi_wstrb),
       .axi_wlast    (axi_wlast),
       .axi_wvalid   (axi_wvalid),
-      .axi_wready   (axi_wready),
+      .axi_wready   (port_wready),
       .axi_bid      (axi_bid),
       .axi_bresp    (axi_bresp),
-      .axi_bvalid   (axi_bvalid),
+      .axi_bvalid   (port_bvalid),
       .axi_bready   (axi_bready),
       .source_active(source_active),
       .lbist_busy   (lbist_busy),
@@ -223,7 +272,7 @@ module fr_axi (
       .clk        (clk),
       .port_rst_n (port_rst_n),
       .port_open  (port_open),
-      .rst_n      (rst_n),
+      .core_rst_n (core_rst_n),
       .axi_en     (en_sync),
       .axi_arid   (axi_arid),
       .axi_araddr (axi_araddr),
@@ -231,12 +280,12 @@ module fr_axi (
       .axi_arsize (axi_arsize),
       .axi_arburst(axi_arburst),
       .axi_arvalid(axi_arvalid),
-      .axi_arready(axi_arready),
+      .axi_arready(port_arready),
       .axi_rid    (axi_rid),
       .axi_rdata  (axi_rdata),
       .axi_rresp  (axi_rresp),
-      .axi_rlast  (axi_rlast),
-      .axi_rvalid (axi_rvalid),
+      .axi_rlast  (port_rlast),
+      .axi_rvalid (port_rvalid),
       .axi_rready (axi_rready),
       .reg_word   (reg_word),
       .reg_data   (reg_data),

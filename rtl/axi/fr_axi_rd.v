@@ -6,7 +6,7 @@ module fr_axi_rd (
     clk,
     port_rst_n,
     port_open,
-    rst_n,
+    core_rst_n,
     axi_en,
     axi_arid,
     axi_araddr,
@@ -41,7 +41,7 @@ module fr_axi_rd (
   input wire clk;
   input wire port_rst_n;
   input wire port_open;
-  input wire rst_n;
+  input wire core_rst_n;
   input wire axi_en;
 
   // AXI read address and data
@@ -81,8 +81,8 @@ module fr_axi_rd (
   reg [1:0] rresp_q;
   reg rlast_q;
 
-  // handshakes, with rst_n read as a level as on the write side
-  assign axi_arready = port_open && rst_n && !busy_q;
+  // handshakes, closed while the port sees rst_n low
+  assign axi_arready = port_open && core_rst_n && !busy_q;
   wire ar_take = axi_arvalid && axi_arready;
   wire r_take = rvalid_q && axi_rready;
   wire fetch = fetch_q && (!rvalid_q || axi_rready);
@@ -95,8 +95,10 @@ module fr_axi_rd (
   wire ar_pkt_in = (ar_word >= WORD_PKT_IN) && !ar_pkt_out;
   wire ar_refused = !axi_en || !ar_form_ok || ar_pkt_in;
 
-  // beat
-  wire beat_fail = fail_q || !rst_n || (queue_q ? out_empty : !reg_ok);
+  // Beat. One fetched in the cycle in which rst_n falls can take some bits of
+  // the register or queue word before the reset and some after it, which only
+  // a cycle of read latency would avoid.
+  wire beat_fail = fail_q || !core_rst_n || (queue_q ? out_empty : !reg_ok);
   wire [FR_WORD_W-1:0] beat_data = beat_fail ? {FR_WORD_W{1'b0}} : (queue_q ? out_head : reg_data);
   wire beat_last = (left_q == 8'd0);
 
@@ -125,7 +127,7 @@ module fr_axi_rd (
         left_q <= axi_arlen;
         id_q <= axi_arid;
       end else begin
-        if (busy_q && !rst_n) fail_q <= 1'b1;
+        if (busy_q && !core_rst_n) fail_q <= 1'b1;
         if (fetch) begin
           fetch_q <= !beat_last;
           left_q  <= left_q - 1'b1;

@@ -8,7 +8,7 @@ module fr_axi_wr (
     clk,
     port_rst_n,
     port_open,
-    rst_n,
+    core_rst_n,
     axi_en,
     axi_awid,
     axi_awaddr,
@@ -49,8 +49,8 @@ module fr_axi_wr (
   localparam IMAGE_BYTES = FR_AXI_IMAGE_WORDS * 4;
   localparam IMAGE_SEL_W = $clog2(FR_AXI_IMAGE_WORDS);
   localparam GAP_W = $clog2(FR_UPD_GAP + 1);
-  localparam integer GAP = FR_UPD_GAP;
-  localparam [GAP_W-1:0] GAP_LOAD = GAP[GAP_W-1:0];
+  localparam integer GAP_LAST = FR_UPD_GAP - 1;
+  localparam [GAP_W-1:0] GAP_LOAD = GAP_LAST[GAP_W-1:0];
   localparam [WORD_ADDR_W-1:0] WORD_IMAGE = FR_AXI_IMAGE[FR_AXI_ADDR_W-1:2];
   localparam [WORD_ADDR_W-1:0] WORD_UPDATE = FR_AXI_UPDATE[FR_AXI_ADDR_W-1:2];
   localparam [WORD_ADDR_W-1:0] WORD_PKT_IN = FR_AXI_PKT_IN[FR_AXI_ADDR_W-1:2];
@@ -62,7 +62,7 @@ module fr_axi_wr (
   input wire clk;
   input wire port_rst_n;
   input wire port_open;
-  input wire rst_n;
+  input wire core_rst_n;
   input wire axi_en;
 
   // AXI write address, data and response
@@ -110,13 +110,15 @@ module fr_axi_wr (
   reg bvalid_q;
   reg [1:0] bresp_q;
   reg req_q;
+  reg grant_q;
   reg [FR_AXI_UPDATE_SEG_W-1:0] seg_q;
   reg [GAP_W-1:0] gap_q;
 
-  // The port's own state stays out of rst_n, which is read here as a level.
-  // While it is low no address is taken, and a burst in flight takes and drops
-  // its remaining beats, so the master still gets its response.
-  assign axi_awready = port_open && rst_n && !busy_q;
+  // The port's own state stays out of rst_n, which it sees two edges late
+  // through core_rst_n. While that is low no address is taken, and a burst in
+  // flight takes and drops its remaining beats, so the master still gets its
+  // response.
+  assign axi_awready = port_open && core_rst_n && !busy_q;
   wire aw_take = axi_awvalid && axi_awready;
   wire w_take = axi_wvalid && wready_q;
   wire b_take = bvalid_q && axi_bready;
@@ -132,7 +134,7 @@ module fr_axi_wr (
   wire aw_refused = !axi_en || !aw_form_ok || aw_pkt_out || (aw_pkt_in && aw_in_refused);
 
   // beat decode
-  wire beat_live = w_take && !drop_q && rst_n;
+  wire beat_live = w_take && !drop_q && core_rst_n;
   wire strobe_full = (axi_wstrb == 4'hF);
   wire beat_image = (word_q[WORD_ADDR_W-1:IMAGE_SEL_W] == WORD_IMAGE[WORD_ADDR_W-1:IMAGE_SEL_W]);
   wire beat_update = (word_q == WORD_UPDATE);
@@ -157,16 +159,19 @@ module fr_axi_wr (
   // next burst state
   wire data_next = aw_take || (data_q && !(w_take && axi_wlast));
   wire queue_next = aw_take ? aw_pkt_in : queue_q;
-  wire drop_next = aw_take ? aw_refused : (drop_q || queue_cut || !rst_n);
-  wire err_next = aw_take ? 1'b0 : (err_q || beat_err || (busy_q && !rst_n));
+  wire drop_next = aw_take ? aw_refused : (drop_q || queue_cut || !core_rst_n);
+  wire err_next = aw_take ? 1'b0 : (err_q || beat_err || (busy_q && !core_rst_n));
 
-  // UPDATE waiting for its pulse, then for FR_UPD_GAP cycles
-  wire req_next = rst_n && (upd_take || (req_q && !upd_grant));
+  // UPDATE waiting for its pulse, then for FR_UPD_GAP cycles. The arbiter's
+  // grant can change between edges as rst_n falls, so one flop takes it before
+  // the request and the gap count see it. The count then starts a cycle later,
+  // which keeps the response FR_UPD_GAP cycles after the pulse.
+  wire req_next = core_rst_n && (upd_take || (req_q && !grant_q));
   reg [GAP_W-1:0] gap_next;
 
   always @(*) begin
-    if (!rst_n) gap_next = {GAP_W{1'b0}};
-    else if (req_q && upd_grant) gap_next = GAP_LOAD;
+    if (!core_rst_n) gap_next = {GAP_W{1'b0}};
+    else if (req_q && grant_q) gap_next = GAP_LOAD;
     else if (gap_q != {GAP_W{1'b0}}) gap_next = gap_q - 1'b1;
     else gap_next = gap_q;
   end
@@ -188,6 +193,7 @@ module fr_axi_wr (
       bvalid_q <= 1'b0;
       bresp_q <= FR_AXI_RESP_OKAY;
       req_q <= 1'b0;
+      grant_q <= 1'b0;
       seg_q <= {FR_AXI_UPDATE_SEG_W{1'b0}};
       gap_q <= {GAP_W{1'b0}};
     end else begin
@@ -198,6 +204,7 @@ module fr_axi_wr (
       err_q <= err_next;
       wready_q <= wready_next;
       req_q <= req_next;
+      grant_q <= upd_grant;
       gap_q <= gap_next;
 
       if (aw_take) begin

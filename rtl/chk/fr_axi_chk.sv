@@ -1,58 +1,70 @@
 // Bound checks of the AXI port, the packet queues and the update bus
 module fr_axi_chk #(
     parameter int AXI_ID_W  = 4,
-    parameter int RET_DEPTH = 32
+    parameter int RET_DEPTH = 32,
+    parameter int OUT_PTR_W = (RET_DEPTH > 1) ? $clog2(RET_DEPTH) : 1
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                port_rst_n,
-    input logic [AXI_ID_W-1:0] axi_awid,
-    input logic [         7:0] axi_awlen,
-    input logic                axi_awvalid,
-    input logic                axi_awready,
-    input logic                axi_wlast,
-    input logic                axi_wvalid,
-    input logic                axi_wready,
-    input logic [AXI_ID_W-1:0] axi_bid,
-    input logic [         1:0] axi_bresp,
-    input logic                axi_bvalid,
-    input logic                axi_bready,
-    input logic [AXI_ID_W-1:0] axi_arid,
-    input logic [         7:0] axi_arlen,
-    input logic                axi_arvalid,
-    input logic                axi_arready,
-    input logic [AXI_ID_W-1:0] axi_rid,
-    input logic [        31:0] axi_rdata,
-    input logic [         1:0] axi_rresp,
-    input logic                axi_rlast,
-    input logic                axi_rvalid,
-    input logic                axi_rready,
-    input logic [         6:0] tap_wr_valid,
-    input logic [         6:0] upd_valid,
-    input logic [       113:0] upd_data,
-    input logic [       127:0] image,
-    input logic                pk_in_valid,
-    input logic                pk_in_ready,
-    input logic [        31:0] pk_in_data,
-    input logic                pk_cut,
-    input logic                pk_keep,
-    input logic                pk_ret_valid,
-    input logic [         8:0] pk_out_free,
-    input logic                source_active,
-    input logic                lbist_busy,
-    input logic                in_strobe_cut,
-    input logic [         2:0] in_count,
-    input logic                slot_valid,
-    input logic                gap_free,
-    input logic                upd_req,
-    input logic                wr_data,
-    input logic                wr_queue,
-    input logic                wr_drop,
-    input logic [         2:0] wr_gap,
-    input logic                rd_fetch,
-    input logic                rd_queue,
-    input logic                out_pop,
-    input logic                out_empty
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 axi_rst_n,
+    input logic                 port_rst_n,
+    input logic                 core_rst_n,
+    input logic [ AXI_ID_W-1:0] axi_awid,
+    input logic [          7:0] axi_awlen,
+    input logic                 axi_awvalid,
+    input logic                 axi_awready,
+    input logic                 axi_wlast,
+    input logic                 axi_wvalid,
+    input logic                 axi_wready,
+    input logic [ AXI_ID_W-1:0] axi_bid,
+    input logic [          1:0] axi_bresp,
+    input logic                 axi_bvalid,
+    input logic                 axi_bready,
+    input logic [ AXI_ID_W-1:0] axi_arid,
+    input logic [          7:0] axi_arlen,
+    input logic                 axi_arvalid,
+    input logic                 axi_arready,
+    input logic [ AXI_ID_W-1:0] axi_rid,
+    input logic [         31:0] axi_rdata,
+    input logic [          1:0] axi_rresp,
+    input logic                 axi_rlast,
+    input logic                 axi_rvalid,
+    input logic                 axi_rready,
+    input logic [          6:0] tap_wr_valid,
+    input logic [          6:0] upd_valid,
+    input logic                 upd_grant,
+    input logic [        113:0] upd_data,
+    input logic [        127:0] image,
+    input logic                 pk_in_valid,
+    input logic                 pk_in_ready,
+    input logic [         31:0] pk_in_data,
+    input logic                 pk_cut,
+    input logic                 pk_keep,
+    input logic                 pk_ret_valid,
+    input logic [          8:0] pk_out_free,
+    input logic                 source_active,
+    input logic                 lbist_busy,
+    input logic                 in_strobe_cut,
+    input logic                 in_push,
+    input logic [         15:0] image_we,
+    input logic [          2:0] in_count,
+    input logic [          1:0] in_write_ptr,
+    input logic [          1:0] in_read_ptr,
+    input logic [OUT_PTR_W-1:0] out_write_ptr,
+    input logic [OUT_PTR_W-1:0] out_read_ptr,
+    input logic                 out_stage_valid,
+    input logic                 slot_valid,
+    input logic                 gap_free,
+    input logic                 upd_req,
+    input logic                 wr_data,
+    input logic                 wr_queue,
+    input logic                 wr_drop,
+    input logic [          2:0] wr_gap,
+    input logic                 rd_fetch,
+    input logic                 rd_fetch_now,
+    input logic                 rd_queue,
+    input logic                 out_pop,
+    input logic                 out_empty
 );
 
   `include "fr_axi.vh"
@@ -73,7 +85,7 @@ module fr_axi_chk #(
     if (!rst_n && $time != 0) core_reset_seen <= 1'b1;
   end
 
-  wire                 port_checking = port_rst_n && port_reset_seen;
+  wire                 port_checking = port_rst_n && axi_rst_n && port_reset_seen;
   wire                 core_checking = rst_n && core_reset_seen;
 
   wire                 aw_take = axi_awvalid && axi_awready;
@@ -92,9 +104,17 @@ module fr_axi_chk #(
   logic [         8:0] rd_beats_q;
   logic [         7:0] rd_len_q;
   logic [AXI_ID_W-1:0] rd_id_q;
+  logic                wr_core_reset_q;
+  logic                rd_core_reset_q;
+  logic                grant_seen_q;
+  logic                pulse_swallowed_q;
 
   always_ff @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
+      wr_core_reset_q <= 1'b0;
+      rd_core_reset_q <= 1'b0;
+      grant_seen_q <= 1'b0;
+      pulse_swallowed_q <= 1'b0;
       wr_open_q  <= 1'b0;
       wr_last_q  <= 1'b0;
       wr_beats_q <= '0;
@@ -105,6 +125,19 @@ module fr_axi_chk #(
       rd_len_q   <= '0;
       rd_id_q    <= '0;
     end else begin
+      // A burst whose B is not offered yet when the port sees rst_n low, and a
+      // grant whose pulse does not appear in the next cycle
+      grant_seen_q <= upd_grant;
+      if (aw_take) begin
+        wr_core_reset_q   <= 1'b0;
+        pulse_swallowed_q <= 1'b0;
+      end else begin
+        if (wr_open_q && !axi_bvalid && !core_rst_n) wr_core_reset_q <= 1'b1;
+        if (grant_seen_q && upd_valid == '0) pulse_swallowed_q <= 1'b1;
+      end
+      if (ar_take) rd_core_reset_q <= 1'b0;
+      else if (rd_open_q && !core_rst_n) rd_core_reset_q <= 1'b1;
+
       if (aw_take) begin
         wr_open_q  <= 1'b1;
         wr_last_q  <= 1'b0;
@@ -200,16 +233,63 @@ module fr_axi_chk #(
   assert property (@(posedge clk) disable iff (!port_checking)
       axi_rvalid && axi_rresp == FR_AXI_RESP_SLVERR |-> axi_rdata == '0);
 
+  // The port sees each reset through two flops, so at most two edges late.
   // Nothing moves while the port is in reset, and no address is taken while
-  // rst_n is low. These run through the reset, so they wait only for the
-  // first one.
+  // it sees rst_n low. These run through the resets, so they wait only for
+  // the first one.
+  a_port_sees_axi_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen) !axi_rst_n && $past(
+      !axi_rst_n
+  ) |=> !port_rst_n);
+
+  a_port_sees_core_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen) !rst_n && $past(
+      !rst_n
+  ) |=> !core_rst_n);
+
   a_port_reset_quiet :
   assert property (@(posedge clk) disable iff (!port_reset_seen)
-      !port_rst_n |-> !axi_awready && !axi_wready && !axi_bvalid && !axi_arready && !axi_rvalid);
+      !port_rst_n || !axi_rst_n |->
+      !axi_awready && !axi_wready && !axi_bvalid && !axi_arready && !axi_rvalid && !axi_rlast);
 
   a_no_address_in_core_reset :
-  assert property (@(posedge clk) disable iff (!port_reset_seen || !core_reset_seen)
-      !rst_n |-> !aw_take && !ar_take);
+  assert property (@(posedge clk) disable iff (!port_reset_seen)
+      !core_rst_n |-> !axi_awready && !axi_arready);
+
+  a_no_beat_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen)
+      !core_rst_n |-> !in_push && image_we == '0 && !out_pop);
+
+  a_no_request_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen) !core_rst_n && $past(
+      !core_rst_n
+  ) |-> !upd_req);
+
+  // The queues must see the port's strobes change at clk edges only, so the
+  // port's reset may fall between edges only while rst_n is low too.
+  time clk_edge_time;
+
+  always @(posedge clk) clk_edge_time <= $time;
+
+  always @(negedge port_rst_n) begin
+    if ($time != 0) begin
+      a_port_reset_at_edge : assert ($time == clk_edge_time || !rst_n);
+    end
+  end
+
+  // Once the port sees rst_n low, every response still to come is SLVERR,
+  // and so is the response of an UPDATE whose pulse rst_n swallowed.
+  a_write_fails_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid && wr_core_reset_q |-> axi_bresp == FR_AXI_RESP_SLVERR);
+
+  a_read_fails_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_fetch_now && (rd_core_reset_q || !core_rst_n) |=> axi_rresp == FR_AXI_RESP_SLVERR);
+
+  a_swallowed_update_fails :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_bvalid && pulse_swallowed_q |-> axi_bresp == FR_AXI_RESP_SLVERR);
 
   // axi_en has passed its synchronizer at every address handshake, so a
   // burst right after axi_rst_n sees the enable and not the reset value.
@@ -237,6 +317,10 @@ module fr_axi_chk #(
   a_in_valid :
   assert property (@(posedge clk) disable iff (!core_checking) pk_in_valid == (in_count != 0));
 
+  a_in_count_pointers :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      in_count[1:0] == in_write_ptr - in_read_ptr);
+
   a_in_head_held :
   assert property (@(posedge clk) disable iff (!core_checking)
       pk_in_valid && !pk_in_ready && !in_flush |=> pk_in_valid && $stable(
@@ -259,6 +343,21 @@ module fr_axi_chk #(
 
   a_out_pop_held :
   assert property (@(posedge clk) disable iff (!core_checking) out_pop |-> !out_empty);
+
+  // The head's credit is the free count, so it must agree with the words
+  // between the pointers and the one in the stage.
+  int out_between;
+  int out_held;
+
+  always_comb begin
+    out_between = (int'(out_write_ptr) - int'(out_read_ptr) + RET_DEPTH) % RET_DEPTH;
+    out_held = out_between + int'(out_stage_valid);
+  end
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      int'(pk_out_free) + out_held == RET_DEPTH ||
+      int'(pk_out_free) + int'(out_stage_valid) == 0 && out_between == 0);
 
   // update bus: one-hot pulses, FR_UPD_GAP apart, data held between them
   int unsigned since_pulse_q;
@@ -332,60 +431,77 @@ module fr_axi_chk #(
   cov_core_reset_in_read :
   cover property (@(posedge clk) disable iff (!port_checking) !rst_n && rd_fetch);
 
+  cov_address_before_core_reset_seen :
+  cover property (@(posedge clk) disable iff (!port_checking) !rst_n && address_take);
+
+  cov_update_pulse_swallowed :
+  cover property (@(posedge clk) disable iff (!port_checking) grant_seen_q && upd_valid == '0);
+
 endmodule
 
 bind fr_axi fr_axi_chk #(
     .AXI_ID_W (AXI_ID_W),
     .RET_DEPTH(RET_DEPTH)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .port_rst_n   (port_rst_n),
-    .axi_awid     (axi_awid),
-    .axi_awlen    (axi_awlen),
-    .axi_awvalid  (axi_awvalid),
-    .axi_awready  (axi_awready),
-    .axi_wlast    (axi_wlast),
-    .axi_wvalid   (axi_wvalid),
-    .axi_wready   (axi_wready),
-    .axi_bid      (axi_bid),
-    .axi_bresp    (axi_bresp),
-    .axi_bvalid   (axi_bvalid),
-    .axi_bready   (axi_bready),
-    .axi_arid     (axi_arid),
-    .axi_arlen    (axi_arlen),
-    .axi_arvalid  (axi_arvalid),
-    .axi_arready  (axi_arready),
-    .axi_rid      (axi_rid),
-    .axi_rdata    (axi_rdata),
-    .axi_rresp    (axi_rresp),
-    .axi_rlast    (axi_rlast),
-    .axi_rvalid   (axi_rvalid),
-    .axi_rready   (axi_rready),
-    .tap_wr_valid (tap_wr_valid),
-    .upd_valid    (upd_valid),
-    .upd_data     (upd_data),
-    .image        (image),
-    .pk_in_valid  (pk_in_valid),
-    .pk_in_ready  (pk_in_ready),
-    .pk_in_data   (pk_in_data),
-    .pk_cut       (pk_cut),
-    .pk_keep      (pk_keep),
-    .pk_ret_valid (pk_ret_valid),
-    .pk_out_free  (pk_out_free),
-    .source_active(source_active),
-    .lbist_busy   (lbist_busy),
-    .in_strobe_cut(in_strobe_cut),
-    .in_count     (in_held),
-    .slot_valid   (u_upd.slot_valid_q),
-    .gap_free     (u_upd.gap_free),
-    .upd_req      (upd_req),
-    .wr_data      (u_wr.data_q),
-    .wr_queue     (u_wr.queue_q),
-    .wr_drop      (u_wr.drop_q),
-    .wr_gap       (u_wr.gap_q),
-    .rd_fetch     (u_rd.fetch_q),
-    .rd_queue     (u_rd.queue_q),
-    .out_pop      (out_pop),
-    .out_empty    (out_empty)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .axi_rst_n      (axi_rst_n),
+    .port_rst_n     (port_rst_n),
+    .core_rst_n     (core_rst_n),
+    .axi_awid       (axi_awid),
+    .axi_awlen      (axi_awlen),
+    .axi_awvalid    (axi_awvalid),
+    .axi_awready    (axi_awready),
+    .axi_wlast      (axi_wlast),
+    .axi_wvalid     (axi_wvalid),
+    .axi_wready     (axi_wready),
+    .axi_bid        (axi_bid),
+    .axi_bresp      (axi_bresp),
+    .axi_bvalid     (axi_bvalid),
+    .axi_bready     (axi_bready),
+    .axi_arid       (axi_arid),
+    .axi_arlen      (axi_arlen),
+    .axi_arvalid    (axi_arvalid),
+    .axi_arready    (axi_arready),
+    .axi_rid        (axi_rid),
+    .axi_rdata      (axi_rdata),
+    .axi_rresp      (axi_rresp),
+    .axi_rlast      (axi_rlast),
+    .axi_rvalid     (axi_rvalid),
+    .axi_rready     (axi_rready),
+    .tap_wr_valid   (tap_wr_valid),
+    .upd_valid      (upd_valid),
+    .upd_grant      (upd_grant),
+    .upd_data       (upd_data),
+    .image          (image),
+    .pk_in_valid    (pk_in_valid),
+    .pk_in_ready    (pk_in_ready),
+    .pk_in_data     (pk_in_data),
+    .pk_cut         (pk_cut),
+    .pk_keep        (pk_keep),
+    .pk_ret_valid   (pk_ret_valid),
+    .pk_out_free    (pk_out_free),
+    .source_active  (source_active),
+    .lbist_busy     (lbist_busy),
+    .in_strobe_cut  (in_strobe_cut),
+    .in_push        (in_push),
+    .image_we       (image_we),
+    .in_count       (in_held),
+    .in_write_ptr   (u_in.write_ptr_q),
+    .in_read_ptr    (u_in.read_ptr_q),
+    .out_write_ptr  (u_out.write_ptr_q),
+    .out_read_ptr   (u_out.read_ptr_q),
+    .out_stage_valid(u_out.stage_valid_q),
+    .slot_valid     (u_upd.slot_valid_q),
+    .gap_free       (u_upd.gap_free),
+    .upd_req        (upd_req),
+    .wr_data        (u_wr.data_q),
+    .wr_queue       (u_wr.queue_q),
+    .wr_drop        (u_wr.drop_q),
+    .wr_gap         (u_wr.gap_q),
+    .rd_fetch       (u_rd.fetch_q),
+    .rd_fetch_now   (u_rd.fetch),
+    .rd_queue       (u_rd.queue_q),
+    .out_pop        (out_pop),
+    .out_empty      (out_empty)
 );
