@@ -126,7 +126,7 @@ def _build_group(item):
         return "test_bira_unit_test_bira_group0"
     if name == "test_tap_stress" and split:
         return f"{name}_{item.name}"
-    if name in ("test_bira_unit", "test_mem_top", "test_mem_stress", "test_axi_access"):
+    if name in ("test_bira_unit", "test_mem_top", "test_mem_stress", "test_axi_access", "test_reset_crossings"):
         return f"{name}_{item.name}"
     return name
 

@@ -96,6 +96,13 @@ TCK_PER_UPDATE = 6
 TCK_UPDATE_BASE = -3
 STATUS_LAG = 9
 
+# clk reset seen from TCK. The TCK side learns of an rst_n fall through its own synchronizer, so a
+# Capture-DR on one of the first RESET_EDGES TCK edges after the fall reads either the status from before
+# it or the reset view, and later ones the reset view. The first snapshot after the reset must show in a
+# Capture-DR RESET_SNAPSHOT TCK cycles after rst_n rises.
+RESET_EDGES = 2
+RESET_SNAPSHOT = 10
+
 # A clk side change shows in a Capture-DR at most STATUS_LAG TCK cycles later, which is STATUS_LAG_CYCLES
 # clk cycles. The Capture-DR edge comes up to CAPTURE_SKEW clk cycles after the cycle count sampled in its
 # TCK cycle.
@@ -611,6 +618,11 @@ class TapModel:
         self.windows = {}
         self.capture_cycle = None
         self.update_cycle = None
+        self.update_count = 0
+        # TCK cycle of the last rst_n fall and rise, and what a read could still show from before the fall
+        self.fall_cycle = None
+        self.rise_cycle = None
+        self.before_reset = None
 
     # world set
 
@@ -699,10 +711,13 @@ class TapModel:
         earliest on and must show from latest on."""
         self.windows.setdefault(name, {})[index] = (earliest, latest)
 
-    def _on_time(self, world):
-        low, high = self.clk_now, self.clk_now + CAPTURE_SKEW
-        for name, marks in self.windows.items():
-            done = self.chain_added.get(name, 0) - len(world.chains.get(name, ()))
+    def _on_time(self, world, low=None, high=None, windows=None, chain_added=None):
+        low = self.clk_now if low is None else low
+        high = self.clk_now + CAPTURE_SKEW if high is None else high
+        windows = self.windows if windows is None else windows
+        chain_added = self.chain_added if chain_added is None else chain_added
+        for name, marks in windows.items():
+            done = chain_added.get(name, 0) - len(world.chains.get(name, ()))
             for index, (earliest, latest) in marks.items():
                 if high < earliest and done > index or low > latest and done <= index:
                     return False
@@ -731,6 +746,8 @@ class TapModel:
         self.trst_low = True
         self.reset_counts["trst"] += 1
         self.paced = False
+        # trst_n holds the snapshot crossing as well, so the bound after an rst_n rise no longer applies
+        self.rise_cycle = None
         self._tap_reset()
         # the update in flight arrives whole or not at all, and those queued behind it are dropped
         worlds = []
@@ -744,16 +761,28 @@ class TapModel:
 
     def rst_fall(self):
         self.reset_counts["rst"] += 1
+        held = self.reachable()
+
+        # the TCK side's copy of the status as a read could show it at the fall
+        shown = held
+        if self.paced and self.gap >= self.gap_needed:
+            shown = [world for world in held if not world.queue]
+        self.before_reset = {"worlds": shown, "windows": self.windows, "chain_added": self.chain_added,
+                             "low": self.clk_now, "traffic": (self.traffic, self.capture_traffic)}
+        self._note_take_at_fall()
+
+        # Updates delivered before the fall are wiped with the clk side. The next one, in flight at the fall
+        # or taken on the first TCK edges after it, crosses whole after the reset or is lost, and UPD_COUNT
+        # counts from 0 again, so a read tells which. The rest wait and cross after the reset.
         worlds = []
-        for world in self.reachable():
-            # updates delivered before the fall are wiped with the clk side, the one in flight is lost,
-            # and the rest cross after the reset
+        for world in held:
             if world.state["prog_next"] is not None:
                 raise PlanRejected("rst_n during a programming pass, which leaves the burned bits unknown")
-            for start in range(len(world.queue) + 1):
-                worlds.append(clk_reset_world(world.queue[start:], world.captured, world.state["array"],
-                                              world.state["runs"]))
+            for queue in (world.queue, world.queue[1:]):
+                worlds.append(clk_reset_world(queue, world.captured, world.state["array"], world.state["runs"]))
         self.rst_low = True
+        self.fall_cycle = self.cycle
+        self.rise_cycle = None
         self.in_flight = False
         self.paced = False
         # the reset wipes the unit-event chains, so their timing goes with them
@@ -765,8 +794,20 @@ class TapModel:
         self.worlds = self._unique(worlds)
         self.gap = 0
 
+    def _note_take_at_fall(self):
+        """Count falls on which the pace of the last scan puts the take of one of its updates on the first
+        TCK edges after the fall."""
+        if not self.observe or not self.paced or not any(world.queue for world in self.before_reset["worlds"]):
+            return
+        takes = {self.update_cycle + TCK_PER_UPDATE * index + TCK_UPDATE_BASE - 1
+                 for index in range(1, self.update_count + 1)}
+        if takes & set(range(self.cycle + 1, self.cycle + RESET_EDGES + 1)):
+            name = "rst_n fall just before an update is taken"
+            self.seen[name] = self.seen.get(name, 0) + 1
+
     def rst_rise(self):
         self.rst_low = False
+        self.rise_cycle = self.cycle
 
     # one TCK cycle
 
@@ -781,6 +822,8 @@ class TapModel:
                 self._observe_tdo(tdo, tdi)
         if not self.rst_low and not self.trst_low:
             self.gap += 1
+        if self.before_reset is not None and self.cycle - self.fall_cycle >= RESET_EDGES:
+            self.before_reset = None
         self.cycle += 1
         if self.trst_low:
             return
@@ -849,19 +892,32 @@ class TapModel:
                 offset += SEG_BITS[seg]
         return layout, offset
 
-    def _captures(self, world):
+    def _captures(self, world, traffic=None, capture_traffic=None):
         s = world.state
+        traffic = self.traffic if traffic is None else traffic
+        capture_traffic = self.capture_traffic if capture_traffic is None else capture_traffic
         if self.ir == IR_SNAPSHOT:
-            return view(s, TOP, self.traffic, self.capture_traffic)
+            return view(s, TOP, traffic, capture_traffic)
         layout, _ = self.chain_layout(self.open)
         value = unknown = 0
         for seg in range(NUM_SEGS):
             value |= (self.open >> seg & 1) << layout[("sib", seg)]
             if ("seg", seg) in layout:
-                seg_value, seg_unknown = view(s, seg, self.traffic, self.capture_traffic)
+                seg_value, seg_unknown = view(s, seg, traffic, capture_traffic)
                 value |= seg_value << layout[("seg", seg)]
                 unknown |= seg_unknown << layout[("seg", seg)]
         return value, unknown
+
+    def _captures_before_reset(self):
+        """Every capture that the status from before the last rst_n fall can give, each one whole."""
+        before = self.before_reset
+        shown = before["worlds"]
+        if self.observe and before["windows"] and before["low"] is not None and self.clk_now is not None:
+            shown = [world for world in shown if self._on_time(world, before["low"], self.clk_now + CAPTURE_SKEW,
+                                                                before["windows"], before["chain_added"])]
+            if not shown:
+                raise TestbenchError("no clk side history from before the reset fits the pad timing")
+        return {self._captures(world, *before["traffic"]) for world in shown}
 
     def _capture_dr(self):
         if self.ir in (IR_SEGNET, IR_SNAPSHOT):
@@ -882,13 +938,34 @@ class TapModel:
                     name = f"reads narrowed by the {' and '.join(sorted(self.windows))} timing"
                     self.seen[name] = self.seen.get(name, 0) + 1
                 reached = timed
+
+            # clk reset as the TCK side sees it
+            early = self.before_reset is not None
+            if early:
+                reached = [world for world in reached if world.state["reset_view"]]
+            elif self.rise_cycle is not None and self.cycle - self.rise_cycle > RESET_SNAPSHOT:
+                before = len(reached)
+                reached = [world for world in reached if not world.state["reset_view"]]
+                if self.observe and len(reached) < before:
+                    name = "reads after the snapshot bound of rst_n"
+                    self.seen[name] = self.seen.get(name, 0) + 1
+            if not reached:
+                raise TestbenchError("no clk side history left at a Capture-DR")
+
             self.capture_cycle = self.cycle
             for world in reached:
                 worlds.append(world.clone(captured=self._captures(world)))
+            reset_views = {world.captured for world in worlds} if early else set()
+            stale = self._captures_before_reset() if early else set()
+            if stale:
+                # the clk side is in reset whatever the read shows
+                worlds += [world.clone(captured=captured) for world in reached for captured in stale]
+                worlds = self._unique(worlds)
             self.worlds = worlds
             length = 32 if self.ir == IR_SNAPSHOT else self.chain_layout(self.open)[1]
             self._scan = {"kind": "worlds", "length": length, "tdi": [], "shifts": 0, "seen": 0, "seen_mask": 0,
-                          "open": self.open, "ir": self.ir}
+                          "open": self.open, "ir": self.ir, "early": early, "reset_views": reset_views,
+                          "stale": stale}
         elif self.ir == IR_IDCODE:
             self._scan = {"kind": "IDCODE", "length": 32, "value": IDCODE, "tdi": [], "shifts": 0}
         else:
@@ -931,15 +1008,33 @@ class TapModel:
             "MBIST BUSY read": lambda s: opened >> TOP & 1 and s["mb_busy"],
             "repair-done low read": lambda s: opened >> TOP & 1 and not s["repair_done"] and not s["reset_view"],
         }
-        for name, test in conditions.items():
-            if all(test(world.state) for world in self.worlds):
-                self.seen[name] = self.seen.get(name, 0) + 1
+        if scan["early"]:
+            # the states are after the reset, while the read may show the status from before it
+            self._note_early(scan)
+        else:
+            for name, test in conditions.items():
+                if all(test(world.state) for world in self.worlds):
+                    self.seen[name] = self.seen.get(name, 0) + 1
         if opened >> FUSE & 1 and any(world.state["mb_busy"] for world in self.worlds):
             self.seen["fuse read while a run may last"] = self.seen.get("fuse read while a run may last", 0) + 1
         if len(self.worlds) > 1:
             self.seen["reads left open between histories"] = self.seen.get("reads left open between histories", 0) + 1
         if scan["seen_mask"].bit_length() >= scan["length"]:
             self._note_values(opened)
+
+    def _note_early(self, scan):
+        """Count what a whole read on the first TCK edges after an rst_n fall showed."""
+        if scan["seen_mask"].bit_length() < scan["length"] or scan.get("early_noted"):
+            return
+        scan["early_noted"] = True
+        captured = {world.captured for world in self.worlds}
+        if captured <= scan["reset_views"] - scan["stale"]:
+            name = "read on the first TCK edges after rst_n fell, reset view"
+        elif captured <= scan["stale"] - scan["reset_views"]:
+            name = "read on the first TCK edges after rst_n fell, status from before the fall"
+        else:
+            name = "read on the first TCK edges after rst_n fell, either view"
+        self.seen[name] = self.seen.get(name, 0) + 1
 
     def _note_values(self, opened):
         """Record the values that a whole read pinned down in every history left."""
@@ -1074,6 +1169,7 @@ class TapModel:
                                       for seg in segments))
             self.gap = 0
             self.update_cycle = self.cycle
+            self.update_count = len(segments)
             self.gap_needed = settled_gap(max(len(world.queue) for world in self.worlds))
             self.updates_sent += len(segments)
         self.open = new_open.pop()
