@@ -89,11 +89,14 @@ Clocks
 
 ``clk`` runs at 533 MHz (1,876 ps) and ``tck`` at 50 MHz, asynchronous to each
 other. Every single-bit crossing uses ``fr_sync2`` and every multi-bit one uses
-``fr_hs``, a four-phase handshake. We reset both halves of ``fr_hs`` from
-either domain's reset, each half through its own reset synchronizer, so a
-request or acknowledge cut by a reset is never left in a synchronizer for the
-other half to act on later. A transfer cut by a reset is simply lost, and the
-TCK side sends the next one once both halves are out of reset. The only other
+``fr_hs``, a four-phase handshake. Each half of ``fr_hs`` is reset by its own domain alone and sees the other
+domain's reset through a reset synchronizer followed by ``fr_sync2`` on its own
+clock, so one domain's reset reaches the other's registers only at that
+domain's clock edges. Request and acknowledge leave a destination reset at 1,
+so a request from before it is never taken again. A source in front of a
+slower destination (the snapshot) waits after its own reset until it has seen
+the acknowledge high. A transfer cut by a reset is delivered whole or lost, and
+the specification lists the short windows in which a take is lost. The only other
 crossing is the clock controllers' acknowledges, each synchronized in
 ``fr_cap``.
 
@@ -555,10 +558,13 @@ that gave none.
      - free PKT_OUT words, from a flop
 
 ``axi_rst_n`` and ``axi_en`` are asynchronous at the top and enter ``fr_axi``
-through ``fr_rst_sync`` and ``fr_sync2``. The port's handshake state resets
-with ``axi_rst_n`` and reads ``rst_n`` only as a level, to refuse new
-addresses and to finish a burst with SLVERR, so a reset of either side alone
-never leaves the master without a response (design review A4).
+through ``fr_sync2`` synchronizers, so the port state is reset just after a
+``clk`` edge, while the handshake outputs drop with ``axi_rst_n`` at once. The
+port sees ``rst_n`` through an ``fr_rst_sync`` and an ``fr_sync2`` and reads
+only that copy, to refuse new addresses and to finish a burst with SLVERR. A
+reset of either side alone therefore never leaves the master without a
+response (design review A4), and the queues see the port's strobes change only
+at clock edges.
 
 .. list-table:: AXI access figures from ``make synth``
    :header-rows: 1
@@ -916,9 +922,11 @@ RTL path, so the tests reach its fault table by the same name. Every flop
 starts at X. The first test holds both resets and checks, at every ``clk``
 cycle from the first one in reset until 200 cycles after ``sts_repair_done``
 rises, that every control output is known (``in_ready``, ``out_valid``,
-``scan_en``, ``core_shift``, ``cap_req``, ``cap_pulses``, the OTP controls,
-``tdo_en`` and the status pins), and that the outputs the specification fixes
-during reset have those values. The second runs the top-level TAP test
+``scan_en``, ``core_shift``, ``core_se``, ``core_mode``, ``cap_req``,
+``cap_pulses``, the OTP controls, ``tdo_en``, the AXI handshake outputs and
+the status pins), and that the outputs the specification fixes during reset
+have those values. ``otp_addr`` and ``otp_bit`` are checked from the third
+cycle in reset, because a reset clears them only at its third ``clk`` edge. The second runs the top-level TAP test
 (IDCODE, BYPASS and SNAPSHOT) on the netlist unchanged. Both run in
 ``make pnr`` and ``make regression``, not in CI, because each takes five to
 fifteen minutes. The routed netlists are not simulated.

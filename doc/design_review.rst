@@ -265,6 +265,104 @@ Found during design
      - None in the design; the specification states the depth that the full
        rate needs, and the efficiency budget is at 16 nodes.
      - ``test_axi_packets``: ``test_random_sets`` on 32 nodes
+   * - D10
+     - After a run of 3 patterns, an LBIST update without an action bit that
+       writes PATTERNS 0 or 2 is stored, as the specification allows, but
+       ``fr_lbist_chk`` compared COMPLETED with the live PATTERNS in every
+       cycle and stopped the simulation. The same checker cleared its ABORT
+       flag on a START that was refused and read the live EXPECTED at DONE.
+     - medium
+     - The checker compares COMPLETED and PASS with the PATTERNS and EXPECTED
+       taken at the grant, and clears the ABORT flag at an accepted start.
+     - ``test_lbist_control``: ``test_field_update_after_run`` (a scan of
+       zeros and a write of PATTERNS 2 after a run, with the checkers on)
+   * - D11
+     - ``rst_n`` alone while the master holds ARVALID or AWVALID. The port
+       read the asynchronous ``rst_n`` in its readies, beat failure and
+       error logic, so the READY could fall between edges and the master see
+       an address taken that ``busy_q`` and ``id_q`` did not take, or a
+       waiting UPDATE answered OKAY after its pulse was dropped. The update
+       grant, which ``rst_n`` clears between edges, also loaded the 3-bit
+       gap count.
+     - high
+     - The port sees ``rst_n`` through ``fr_rst_sync`` and ``fr_sync2`` on
+       ``clk`` and the grant through one flop. The specification states the
+       two edges in which the port has not yet seen the reset, and that a
+       read beat on the edge of the fall can mix bits (README known issues).
+     - RTL lint without the SYNCASYNCNET waiver (``make lint``);
+       ``test_axi_unit``: ``test_core_reset``; ``test_axi_access``:
+       ``test_rst_mid_burst``, ``test_first_access_after_rst``;
+       ``test_reset_crossings``; ``fr_axi_chk``
+   * - D12
+     - ``axi_rst_n`` alone late in a cycle in which a PKT_OUT read beat is
+       fetched with KEEP on. ``port_rst_n`` cleared the read state between
+       edges, so each bit of the free count and the read pointer saw the pop
+       or not: the head's credit could read anywhere from 0 to 63 and
+       overwrite returned words or hang the stream. PKT_IN and a waiting
+       UPDATE could tear the same way.
+     - high
+     - The port state is reset by an ``fr_sync2`` of ``axi_rst_n``, so it
+       clears just after a ``clk`` edge; only with ``rst_n`` also low does it
+       clear at once. The handshake outputs drop with ``axi_rst_n``, which
+       also resets the master. The specification asks for a reset of at least
+       two cycles and for AXI inputs that change at ``clk`` edges.
+     - RTL lint; ``test_reset_crossings``; ``test_axi_unit``:
+       ``test_port_reset``; ``fr_axi_chk`` (port reset only at an edge,
+       queue counts agree with pointers)
+   * - D13
+     - ``trst_n`` in the ``clk`` cycle in which a TAP update is delivered.
+       Both ``fr_hs`` halves reset from either reset, so ``trst_n`` cleared
+       ``dst_valid_q`` and the take logic between ``clk`` edges, while
+       ``fr_axi_upd`` and UPD_COUNT, reset by ``rst_n`` only, sampled them; a
+       ``clk`` reset did the same to the TCK side's ready and to the snapshot
+       copy and its live flag.
+     - high
+     - Each half is reset by its own domain and sees the other's reset
+       through ``fr_rst_sync`` and ``fr_sync2`` on its own clock; the
+       snapshot's live flag and read mux follow that view.
+     - ``make formal``: ``fr_hs.resets``, ``fr_hs.prove``, ``fr_hs.cover``;
+       ``fr_hs_chk``, ``fr_tap_chk``; ``test_reset_crossings``;
+       ``test_tap_unit``, ``test_tap_top``, ``test_tap_stress``
+   * - D14
+     - A TAP update taken on the first or second TCK edge after ``rst_n``
+       falls, before the TCK side sees the reset, is lost even when the
+       reset has already ended, and the first snapshot taken after a short
+       ``clk`` reset can be lost. Found by a review of D13's plan with a timed
+       model.
+     - medium
+     - None in the design: a source learns of the other domain's reset only
+       through its synchronizer. The specification states both loss windows
+       and UPD_COUNT shows a lost update (README known issues).
+     - ``make formal``: ``fr_hs.prove`` and ``fr_hs.cover`` (the windows
+       reached and bounded)
+   * - D15
+     - ``rst_n`` falls inside an OTP program pulse. The strobe, the address
+       and the bit were all cleared by the asynchronous reset, so on silicon
+       the macro could see the strobe still high on word 0 bit 0 or a mix of
+       addresses, and burn a fuse the controller never chose.
+     - high
+     - The strobes still fall at once, and the address and bit leave the
+       asynchronous reset and clear at the third ``clk`` edge of a reset.
+       From power-up they are unknown until that clear.
+     - ``test_mem_top``: ``test_clk_reset_mid_pulse``; ``fr_fuse_chk``;
+       ``test_gate_level``
+   * - D16
+     - The SYNCASYNCNET lint waiver had no file scope, so it hid the RTL's
+       use of the ``clk`` reset as data (D11). ``test_gate_level`` left out
+       ``core_se`` and ``core_mode`` from the control outputs it checks.
+     - medium
+     - The waiver moved to ``rtl/chk/fr_chk.vlt``, read only by the checker
+       lint; the gate-level test checks both outputs with their reset values.
+     - ``make lint``; ``make regression`` (``test_gate_level``)
+   * - D17
+     - Outputs that ``rst_n`` clears (``in_ready``, ``out_valid``, the core
+       and capture outputs) change between ``clk`` edges. A clock controller
+       that has taken a request can see ``cap_pulses`` change, and a SAFE core
+       on a running ``clk`` sees its mode change between edges.
+     - low
+     - The specification (Clocks and resets) states it and what logic that
+       samples these outputs must do.
+     - None; a specification statement
 
 Review of the later architecture changes
 ----------------------------------------
@@ -368,11 +466,12 @@ segment's shadow-register rule that fixed C19.
        After a destination reset, a request raised in its first two edges is
        acknowledged and never delivered. Found by the ``fr_hs`` reset proof.
      - high
-     - A reset of either domain clears both halves of ``fr_hs``, each through
-       its own reset synchronizer, and the acknowledge synchronizer reads high
-       in reset, so nothing is taken while either reset is asserted and no
-       cut request or acknowledge is left in a synchronizer. The
-       specification states the crossing rules.
+     - Each half of ``fr_hs`` is reset by its own domain and sees the other's
+       reset through a synchronizer on its own clock (D13). Request and
+       acknowledge reset to 1, so a request from before a destination reset
+       is never taken again, and a source in front of a slower destination
+       waits for the acknowledge after its own reset. The specification
+       states the crossing rules and the loss windows.
      - ``make formal``: ``fr_hs.resets`` and ``fr_hs.cover``; ``fr_hs_chk``
        in every test; ``test_tap_unit``: ``rst_n`` during an update
    * - C10
@@ -891,9 +990,9 @@ and the whole plan and worked cases through its section.
        a response, and the master matches the next response on that ID to the
        old burst, so the bus hangs.
      - medium
-     - The port's handshake state is on its own ``axi_rst_n``. While ``rst_n``
-       is low no address is accepted and a burst in flight finishes with
-       SLVERR before the readies go low.
+     - The port's handshake state is on its own ``axi_rst_n``. From the
+       second ``clk`` edge after ``rst_n`` falls (D11) no address is accepted
+       and a burst in flight finishes with SLVERR before the readies go low.
      - ``test_axi_access``: ``test_rst_mid_burst`` (read, write and UPDATE
        bursts, then an access on the same ID), ``test_axi_rst``,
        ``test_first_access_after_rst``; ``fr_axi_chk``

@@ -37,10 +37,14 @@ Each reset may be applied alone.
        side register of the segment network takes its reset value. While
        ``rst_n`` is low ``in_ready``, ``out_valid``, ``core_shift``,
        ``core_se``, ``cap_req``, ``otp_prog`` and ``otp_sense`` are low,
-       ``scan_en`` is high and every ``core_mode`` is FUNCTIONAL. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
+       ``scan_en`` is high and every ``core_mode`` is FUNCTIONAL. ``otp_addr``
+       and ``otp_bit`` are cleared a few cycles later, as described under OTP
+       interface. The top segment's ``CLK_RESET_SEEN`` bit is set. A segment update
        in flight is delivered whole or lost, never half applied, and the update
-       counter in the top segment tells which. Updates still queued on the TCK
-       side wait and cross once ``rst_n`` is high. Status read from TCK shows
+       counter in the top segment tells which. An update that the TCK side
+       takes on the first or second TCK edge after ``rst_n`` falls is in
+       flight too. Later updates wait on the TCK side and cross once ``rst_n``
+       is high. Status read from TCK shows
        the reset state, as described under TAP and segment network.
    * - ``trst_n`` alone
      - The TAP goes to Test-Logic-Reset, the instruction becomes IDCODE and
@@ -52,33 +56,82 @@ Each reset may be applied alone.
      - The AXI port ends its bursts with no response and leaves the rest of
        the block alone, as described under AXI access.
 
-No port accepts a transfer while the logic behind it is in reset. The first
+No port accepts a transfer while the logic behind it is in reset, except the
+AXI port on the two ``clk`` edges it takes to see ``rst_n`` (AXI access,
+Resets). The first
 ``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
 synchronized reset is released.
+
+``rst_n`` asserts between ``clk`` edges, and the outputs it clears (``in_ready``,
+``out_valid``, ``core_shift``, ``core_se``, ``core_mode``, ``cap_req``,
+``cap_pulses``, ``otp_prog`` and ``otp_sense``) change with it, not at an edge.
+Logic that samples them must be reset by ``rst_n`` as well or tolerate one
+cycle of mixed values. This holds for the pad deserializer and serializer and
+for a core that is tested, which the SoC resets after a test in any case. A
+core held SAFE by a disabled node, whose clock runs on ``clk`` through the
+reset, sees its mode return to FUNCTIONAL between edges. A clock controller
+that has already taken a request can see ``cap_pulses`` change as the reset
+clears it, and then gives 1 to 4 pulses on the capture that the reset ends.
 
 Segment updates cross from ``tck`` to ``clk``, and the status snapshot from
 ``clk`` to ``tck``, through a four-phase handshake. Its source takes an update
 from the TCK update queue (or the ``clk`` status) and holds it, and its
-destination delivers it as one register write (or one snapshot copy). A reset
-of either domain clears both halves of the handshake at once. Each half leaves
-reset on the second edge of its own clock after both synchronized resets are
-high. Every crossing keeps these rules:
+destination delivers it as one register write (or one snapshot copy). Each
+half of the handshake is reset by its own domain alone. The TCK half is reset
+by ``trst_n`` through a reset synchronizer, so it leaves reset on the second
+TCK edge after ``trst_n`` rises. A half sees the other domain's reset only
+through a synchronizer on its own clock, so a reset of one domain changes the
+other domain's registers and outputs only at that domain's clock edges. The
+crossing needs ``clk`` at least three times as fast as ``tck``. Every crossing
+keeps these rules:
 
-* While either reset is asserted the crossing takes no update and delivers
-  none.
+* A half takes no update and delivers none while its own reset is asserted,
+  and the source takes none while it sees the destination in reset.
 * Every update taken is delivered at most once, whole, with exactly the bits
   taken. Nothing is delivered that was not taken.
+* An update in flight when either reset asserts is delivered whole or lost.
+  One delivered after a source reset asserts is delivered by the second
+  destination edge after it.
 * An update with no reset of either domain between its take and its delivery
-  is delivered exactly once and in order. Its delivery comes by the third
-  destination edge after the take, or by the fifth when it is taken before the
-  destination half has left reset.
-* An update in flight when either reset asserts is lost, unless it was already
-  delivered. So after either reset ends, the first update taken is delivered
-  unless a further reset comes first.
-* The source takes its first update on the fifth source edge after both
-  synchronized resets are high. An update queued on the TCK side while ``clk``
-  is in reset therefore crosses after the reset, and one queued while the
-  crossing is busy waits its turn.
+  is delivered exactly once and in order, by the third destination edge after
+  the take, unless it was taken in a loss window of the table below.
+* A source that offers updates all the time gets one delivered within the
+  bound in the table, counted from the later reset release or from the last
+  delivery.
+
+The table counts rising edges of the clock named in each entry. In silicon a
+synchronizer can add one edge when its input changes just before an edge.
+
+.. list-table:: Crossing timing
+   :header-rows: 1
+
+   * - Event
+     - Segment updates (TCK to ``clk``)
+     - Status snapshot (``clk`` to TCK)
+   * - The source sees the destination reset and takes nothing more
+     - third TCK edge after ``rst_n`` falls
+     - third ``clk`` edge after ``trst_n`` falls
+   * - The destination sees the source reset
+     - second ``clk`` edge after ``trst_n`` falls
+     - second TCK edge after ``rst_n`` falls
+   * - The destination sees the source leave reset
+     - fourth ``clk`` edge after the TCK half leaves reset
+     - fourth TCK edge after ``rst_n`` rises
+   * - First take after a reset, at the earliest
+     - fifth TCK edge after ``trst_n`` rises, and fifth TCK edge after
+       ``rst_n`` rises
+     - third ``clk`` edge after the TCK half drops its acknowledge, which it
+       does on the fifth TCK edge after ``rst_n`` or ``trst_n`` rises
+   * - Source ready again after a take or a reset release, at the latest
+     - fifth TCK edge
+     - seventh TCK edge
+   * - Delivery of an update offered all the time, at the latest
+     - seventh TCK edge
+     - ninth TCK edge
+   * - Takes that can be lost although they come after the reset
+     - those on the first and second TCK edges after ``rst_n`` falls
+     - those before the fifth TCK edge after ``rst_n`` rises, and those on
+       the first and second ``clk`` edges after the TCK half leaves reset
 
 Top-level ports
 ---------------
@@ -1656,25 +1709,31 @@ OTP interface
    * - Operation
      - Rule
    * - Sense
-     - ``otp_addr`` is stable from one cycle before ``otp_sense`` rises until it
-       falls. ``otp_sense`` is high for SENSE cycles (the fuse segment field,
+     - ``otp_addr`` is stable from one cycle before ``otp_sense`` rises until
+       one cycle after it falls. ``otp_sense`` is high for SENSE cycles (the fuse segment field,
        at least 2). ``otp_rdata`` is valid from the cycle after ``otp_sense``
        falls until the next sense.
    * - Program
      - ``otp_addr`` and ``otp_bit`` are stable from one cycle before
-       ``otp_prog`` rises until one cycle after it falls. ``otp_prog`` is high
-       for PULSE cycles (the fuse segment field). The macro burns the bit for
+       ``otp_prog`` rises until one cycle after it falls, also when ``rst_n``
+       cuts the strobe short. ``otp_prog`` is high for PULSE cycles (the fuse
+       segment field). The macro burns the bit for
        a pulse of 10 to 40 cycles at 533 MHz.
    * - Both
      - ``otp_prog`` and ``otp_sense`` are never high together, and there is at
        least one idle cycle between operations.
    * - Idle
-     - After every reset ``otp_addr`` and ``otp_bit`` are 0 until the first
-       operation. They change only in the cycle before a strobe rises, so
-       between operations they keep the values of the last one.
+     - A reset clears ``otp_addr`` and ``otp_bit`` at the third ``clk`` edge
+       after ``rst_n`` falls (the fourth when ``rst_n`` falls within a flop's
+       setup time of an edge), and they stay 0 until the first operation.
+       From power-up they are unknown until that first clear. They change
+       only in the cycle before a strobe rises, so between operations they
+       keep the values of the last one.
 
-This keeps the inputs of the macro known and quiet whenever it is idle, from
-power-up on. A PULSE of 0 is a program operation with no strobe, and it must
+The strobes fall as soon as ``rst_n`` asserts, and the address and bit follow
+two edges later at the earliest, so the macro never sees them move under a
+strobe. From the first clear on, the inputs of the macro are known and quiet
+whenever it is idle. A PULSE of 0 is a program operation with no strobe, and it must
 leave ``otp_addr`` and ``otp_bit`` unchanged as well.
 
 TAP and segment network
@@ -1750,29 +1809,32 @@ cross as TCK runs on. Only ``trst_n`` drops them. A tester can therefore end a
 session with five TMS ones straight after its last Update-DR and still have
 every write applied, provided TCK runs for the time given above.
 
-A ``clk`` reset also clears the TCK side's copy of the status, so no read
-shows status from before the reset once it has begun. From the first TCK rising
-edge after ``rst_n`` falls until the first snapshot after the reset reaches the
-TCK side, every Capture-DR reads the reset state of the ``clk`` side: write
-fields at their reset values, CLK_RESET_SEEN and the UNCONFIGURED bits of the
-top and host segments at 1, and every other read bit at 0. The first snapshot
-after the reset is seen by a Capture-DR at most 9 TCK cycles after ``rst_n``
-rises. The count is in TCK cycles, so with TCK stopped it starts when TCK
-restarts. For example, SNAPSHOT polled through a long ``rst_n`` in the middle
-of an MBIST run reads MBIST_BUSY 0, REPAIR_DONE 0 and CLK_RESET_SEEN 1 from the
-first TCK edge after ``rst_n`` falls, and a read in the first TCK cycles after
-the reset shows either that state or live status.
+A ``clk`` reset also clears the TCK side's copy of the status once the TCK
+side sees the reset. From the third TCK rising edge after ``rst_n`` falls
+until the first snapshot taken after the reset reaches the TCK side, every
+Capture-DR reads the reset state of the ``clk`` side: write fields at their
+reset values, CLK_RESET_SEEN and the UNCONFIGURED bits of the top and host
+segments at 1, and every other read bit at 0. A Capture-DR on the first or
+second edge after the fall reads either that state or the status from before
+the reset, each whole. The first snapshot after the reset is seen by a
+Capture-DR at most 10 TCK cycles after ``rst_n`` rises. The counts are in TCK
+cycles, so with TCK stopped they start when TCK restarts. For example,
+SNAPSHOT polled through a long ``rst_n`` in the middle of an MBIST run reads
+MBIST_BUSY 0, REPAIR_DONE 0 and CLK_RESET_SEEN 1 from the third TCK edge after
+``rst_n`` falls, and a read in the first TCK cycles after the reset shows
+either that state or live status.
 
 When ``trst_n`` falls, the update in flight is delivered whole or lost and the
 updates still queued behind it are dropped with the rest of the TCK side, so
-nothing from a scan made before ``trst_n`` reaches the ``clk`` side after it
-falls. A scan that wrote several segments can therefore take effect in part:
+nothing from a scan made before ``trst_n`` reaches the ``clk`` side later than
+the second ``clk`` edge after it falls. A scan that wrote several segments can therefore take effect in part:
 the segments that crossed before ``trst_n``, which are the lowest indexes, each
 whole, and the others not at all, and UPD_COUNT tells how many crossed. For
 example, when one Update-DR writes the capture, MBIST and fuse segments and
 ``trst_n`` falls while the capture update crosses, either nothing or only the
 capture update is applied, and the scan must be repeated. The first snapshot
-after ``trst_n`` rises is seen by a Capture-DR at most 9 TCK cycles later. Any
+after ``trst_n`` rises is seen by a Capture-DR at most 9 TCK cycles later, and
+a Capture-DR before it reads the reset state. Any
 SNAPSHOT or SEGNET read after ``trst_n`` starts with an IR scan, which is longer
 than that, so every read after ``trst_n`` shows the changes made while it was
 low.
@@ -2415,8 +2477,15 @@ Resets
 ~~~~~~
 
 The port's handshake and response state is reset by ``axi_rst_n``, the
-interconnect's reset, through a reset synchronizer. The queues, the image,
-IN_TAKEN and the update bus are reset by ``rst_n``.
+interconnect's reset, and the queues, the image, IN_TAKEN and the update bus
+by ``rst_n``. The port takes both resets through synchronizers on ``clk``, so
+what it sends to the queues changes only at clock edges. Its state is reset on
+the second ``clk`` edge after ``axi_rst_n`` falls, and it sees ``rst_n`` low
+from the second edge after ``rst_n`` falls. Only while both resets are low is
+the port state reset at once. ``axi_rst_n`` must stay low for at least two
+``clk`` cycles, because a shorter pulse can pass the synchronizer unseen. The
+AXI inputs are sampled as synchronous inputs on ``clk``, so the master must
+change them only at ``clk`` edges, also as ``axi_rst_n`` asserts.
 
 .. list-table::
    :header-rows: 1
@@ -2426,24 +2495,39 @@ IN_TAKEN and the update bus are reset by ``rst_n``.
    * - ``rst_n`` alone
      - The PKT_IN and PKT_OUT queues are emptied, IN_TAKEN and the image are
        cleared, SOURCE and KEEP return to 0 (pads, not kept), and the TAP
-       update waiting in the one-entry register is dropped. While ``rst_n``
-       is low the port accepts no new address. A burst already accepted
-       completes with SLVERR on every remaining beat (write beats taken and
-       dropped, read beats zero), also an UPDATE write waiting for its pulse
-       or its response, and then every ready stays low until ``rst_n`` is
-       released. A read beat or write response already offered when
-       ``rst_n`` falls keeps its payload, as AXI requires. The first address can be accepted in the first cycle after
-       the synchronized reset is released.
+       update waiting in the one-entry register is dropped, all at once.
+       Handshakes on the first two ``clk`` edges after ``rst_n`` falls are
+       handled as if they came just before it: the reset clears what a write
+       beat wrote, a register read beat returns what it finds with OKAY
+       (normally the reset values), a PKT_OUT read beat finds the queue empty
+       and fails, and an UPDATE whose pulse was sent whole and whose response
+       comes then is answered OKAY. A read beat taken on the edge at which
+       ``rst_n`` falls can show each bit of RDATA and RRESP from before or
+       after the reset. From the second edge on AWREADY and ARREADY stay low,
+       and a burst still in progress completes with SLVERR on every remaining
+       beat (write beats taken and dropped, read beats zero), also an UPDATE
+       write waiting for its pulse or its response. An UPDATE whose pulse
+       ``rst_n`` cut short or suppressed is always answered SLVERR. A read
+       beat or write response already offered keeps its payload, as AXI
+       requires. The port takes its first address on the seventh ``clk`` edge
+       after ``rst_n`` rises, the fifth after the synchronized reset is
+       released.
    * - ``axi_rst_n`` alone
-     - The port accepts nothing while it is low, ends its bursts with no
-       response and has no response pending, as the interconnect is reset with
-       it. Every VALID and READY of the port is low. The queues, the image,
-       IN_TAKEN and the packet path are not changed, so queued PKT_IN words go
-       on to the head. An UPDATE write whose pulse has not been sent is
-       dropped, and one whose pulse has been sent stands. A word that a read
-       beat had already taken from PKT_OUT is lost. The port takes its first
-       address once ``axi_en`` has passed its synchronizer again, on the fifth
-       ``clk`` edge after ``axi_rst_n`` rises.
+     - Every VALID and READY of the port, and RLAST, is low from the moment
+       ``axi_rst_n`` falls until the port leaves reset. The port state goes
+       on to the second ``clk`` edge after the fall, where it is reset, so a
+       beat that the master still offers on those two edges can reach PKT_IN
+       or the image, and a read beat fetched then takes its word from PKT_OUT.
+       After that edge the port accepts nothing while ``axi_rst_n`` is low,
+       ends its bursts with no response and has no response pending, as the
+       interconnect is reset with it. The queues, the image, IN_TAKEN and the
+       packet path are not changed, so queued PKT_IN words go on to the head.
+       An UPDATE write whose pulse has not been sent by that edge is dropped,
+       and one whose pulse has been sent stands. A word that a read beat took
+       from PKT_OUT is lost unless an R handshake delivered it before
+       ``axi_rst_n`` fell. The port takes its first address once ``axi_en``
+       has passed its synchronizer again, on the fifth ``clk`` edge after
+       ``axi_rst_n`` rises.
    * - ``trst_n`` alone
      - The port and the queues are not affected. A TAP update still in the
        crossing is lost as before, and one already in the one-entry register
@@ -2573,6 +2657,8 @@ Requests that meet
      - Independent. With KEEP at 1 the PKT_IN words stop while PKT_OUT is
        full, and go on as it is read.
    * - ``rst_n`` in the middle of an AXI burst
-     - The burst completes with SLVERR and no effect on its remaining beats,
-       so the master's next access on the same ID is answered normally once
-       ``rst_n`` is released.
+     - Beats and a response handled on the first two ``clk`` edges after
+       ``rst_n`` falls behave as if they came just before it. The burst then
+       completes with SLVERR and no effect on its remaining beats, so the
+       master's next access on the same ID is answered normally once the port
+       has seen ``rst_n`` released.

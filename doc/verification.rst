@@ -27,12 +27,17 @@ Checkers
        cover points
    * - ``fr_hs_chk.sv``
      - ``fr_hs``
-     - four-phase rules, one update in flight, each update delivered once
-       with its own data within 4 destination edges
+     - four-phase rules, each side's view of the other reset, one update in
+       flight, each update delivered at most once, whole and with its own
+       data, within 3 destination edges outside the loss windows, first takes
+       and progress
    * - ``fr_fuse_chk.sv``
      - ``fr_fuse``
-     - OTP strobe rules, no pulse on a bit that last sensed as 1 or was
-       pulsed since, chain shifts only between steps or during a reload
+     - OTP strobe rules, address and bit held from a cycle before each
+       strobe to a cycle after it also across ``rst_n`` and zero after a
+       reset until the first operation, no pulse on a bit that last sensed as
+       1 or was pulsed since, chain shifts only between steps or during a
+       reload
    * - ``fr_cover_chk.sv``
      - ``fr_host``, ``fr_cap``, ``fr_mbist``, ``fr_coll``, ``fr_bira``,
        ``fr_fuse``, ``fr_dcmp``
@@ -64,27 +69,25 @@ Times below were taken on a loaded machine.
      - Bound
      - Result and time
    * - ``fr_hs.prove``
-     - nothing accepted or delivered while a reset is low; every accepted
-       update delivered at most once, with its own data, and nothing
-       delivered that was not accepted; one update in flight; with no reset
-       between accept and delivery it is delivered by the third destination
-       edge (the fifth when accepted before the destination half leaves
-       reset); the first accept on the fifth source edge after both resets
-       rise; both clocks free
+     - both modes (the update crossing, and the snapshot crossing whose source
+       waits for the acknowledge after its own reset), with the faster clock
+       at least 3 times the slower: the rules and every entry but the
+       snapshot's first take of the specification's crossing table
      - abc pdr
      - unbounded
-     - PASS, 3 to 16 s
+     - PASS, 34 s
    * - ``fr_hs.resets``
-     - the same with either reset changing in any step, clock edges included
+     - the same with either reset changing in any step, pulses shorter than a
+       cycle of the other clock included
      - abc pdr
      - unbounded
-     - PASS, 4 to 19 s
+     - PASS, 60 s
    * - ``fr_hs.cover``
-     - a delivery after each reset alone, and each of the bounds above
-       reached exactly
+     - 13 covers: a delivery after each reset alone, the loss windows and
+       each bound of the table reached exactly
      - smtbmc boolector
-     - 40 steps
-     - all six reached by step 21, 4 to 14 s
+     - 55 steps
+     - all 13 reached by step 50, 25 s
    * - ``fr_host.prove``
      - a PATTERN header on the ring only while the head is configured, and
        only after a CONFIG left on the ring with COMMIT; pads, ring return,
@@ -346,6 +349,14 @@ runs them on the default list.
        ``test_tap_access_after_clk_reset``
      - each reset alone during a run, and accesses in the first cycles after
        it
+   * - ``test_clk_reset_mid_pulse``
+     - ``rst_n`` alone inside a program pulse in six passes, from 1 to 19
+       edges into the pulse, 0 to 1,875 ps after the edge, and low for 1 to 4
+       cycles. The strobe falls with ``rst_n``, address and bit hold for one
+       cycle after the fall and read 0 from the end of the reset until the
+       reload senses, and the OTP model counts nothing but the cut pulse's
+       width. Each reload applies the bits actually burned, and a last pass
+       appends and reloads the cumulative repair, which passes its retest
    * - ``test_reload_only_refuses_program``
      - in the reload-only build a PROGRAM is refused and burns nothing
 
