@@ -1026,6 +1026,16 @@ credit and, per returned packet, pad words out at most ring words in.
      - ``fr_cap``, ``fr_mbist``, ``fr_fuse`` and ``fr_lbist`` on one update
        bus with pulses exactly UPD_GAP apart, every view checked in the
        fourth cycle after each pulse against small models
+   * - ``test_reset_crossings``
+     - each reset alone at the AXI port and the TAP crossing: ``axi_rst_n`` at
+       16 points of a KEEP read of PKT_OUT and 14 of a PKT_IN burst, with the
+       kept words, OUT_HELD, IN_TAKEN and a following stream checked against
+       the model; ``rst_n`` at three points of a cycle with bursts and
+       addresses waiting, and the first address after it on its specified
+       edge; ``axi_rst_n`` while an UPDATE waits, each segment old or whole;
+       ``trst_n`` swept around the delivery of a TAP update with UPD_COUNT;
+       ``rst_n`` while a TAP update crosses and another waits; Capture-DR
+       swept over the fall of ``rst_n``
 
 Coverage
 --------
