@@ -233,8 +233,8 @@ Found during design
        the flops that take a port straight short of hold by more than the
        flow buffers.
      - medium
-     - None yet. Two layouts of the design and one variant stopped at the
-       buffer limit; a variant that samples the AXI inputs on the falling edge
+     - None yet. Three layouts of the design (the last at -27 ps after 1,219
+       buffers) and one variant stopped at the buffer limit; a variant that samples the AXI inputs on the falling edge
        passes but halves the fabric's input budget, so it was not taken
        (README known issues).
      - ``make pnr`` (``fr_axi``)
