@@ -407,8 +407,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
   run through `make regression` only.
-- `make regression` was not run whole on this revision. Of its items, the gate-level tests, the six
-  TAP stress seeds and `test_clk_reset_mid_pulse` on the default memory list were run alone and
-  passed; the other memory tests on the default list, the memory stress seeds 2 to 4 and the
-  reduced-build memory tests were not run, although the `fr_fuse_otp` RTL changed. The revision
-  before passed all 27 items in 13.9 minutes with four jobs.
+- `make regression` on this revision: the gate-level tests and the six TAP stress seeds passed, each
+  run alone, and the other 22 items were run once with eight jobs (16.3 minutes): 21 passed, and
+  `test_mem_default_list_regression[default]` failed in the testbench, not the design. It runs every
+  default-list memory test in one simulation, and with `test_clk_reset_mid_pulse` added the results
+  file name built from the test names is longer than the file system allows, so its verdict is
+  unknown. `test_clk_reset_mid_pulse` on the default list passed when run alone.
