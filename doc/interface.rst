@@ -56,9 +56,10 @@ Each reset may be applied alone.
      - The AXI port ends its bursts with no response and leaves the rest of
        the block alone, as described under AXI access.
 
-No port accepts a transfer while the logic behind it is in reset, except the
-AXI port on the two ``clk`` edges it takes to see ``rst_n`` (AXI access,
-Resets). The first
+No port accepts a transfer while the logic behind it is in reset. The AXI port
+handles write handshakes on the two ``clk`` edges it takes to see ``rst_n`` as
+if they came just before the reset, and fails every read beat it fetches after
+the reset (AXI access, Resets). The first
 ``clk`` cycle in which ``in_ready`` can be high is the first cycle after the
 synchronized reset is released.
 
@@ -2248,9 +2249,26 @@ completion (its last B or R beat), and reads and writes are independent of
 each other. Inside a burst it moves one beat per cycle while the master is
 ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
 beat and is low while RVALID is low, and BRESP and RRESP are OKAY or SLVERR
-(EXOKAY is never given). The B response of a write burst comes in the cycle
-after its last W beat, unless the burst holds an UPDATE beat, whose response
-waits as described under Segment updates.
+(EXOKAY is never given).
+
+The port registers every AXI input before the logic behind it acts on it. A W
+handshake puts the beat into a one-beat W register, and the port passes it on
+to the image, the UPDATE logic or the PKT_IN queue from there, on the next
+``clk`` edge unless the queue is full or an UPDATE is waiting. WREADY is high
+while the W register is empty or passes its beat on at the next edge, so the
+master can move one beat per cycle. BVALID rises on the edge that passes the
+last beat of the burst on, which is the edge after its W handshake when
+nothing waits, unless the burst holds an UPDATE beat, whose response waits as
+described under Segment updates.
+
+A read beat is fetched on a ``clk`` edge, where the port reads its register
+or takes its PKT_OUT word, and it is offered from the second edge after that
+(RVALID high). The port fetches the first beat on the edge after the AR
+handshake, so RVALID is first high from the third edge after the AR
+handshake. It then fetches one beat per edge while it holds fewer than four
+beats that the master has not taken, so a burst moves one beat per cycle
+while RREADY stays high, and at most four fetched beats wait for their R
+handshake.
 
 * INCR bursts of 1 to 256 beats and FIXED bursts of 1 to 16 beats are
   supported, as AXI4 allows. A WRAP burst, a burst of the reserved burst type,
@@ -2405,8 +2423,8 @@ in STATUS show the values in effect. Software waits for STATUS to show SOURCE
 1 before it sends its first packet.
 
 While SOURCE is 1, ``in_ready`` stays low and the head takes its words from
-the PKT_IN queue (4 words), which takes one word per PKT_IN beat and holds
-WREADY low while it is full. The head handles these words exactly as pad
+the PKT_IN queue (4 words), which takes one word per PKT_IN beat. While it is
+full, the next beat waits in the W register and WREADY is low. The head handles these words exactly as pad
 words: hunt, checks, CRC-16, repack, pacing, capture hold, drops and
 counters, and the update stop at a packet boundary. A host or capture update,
 or a logic BIST start, stops the queue at the next packet boundary as it
@@ -2483,9 +2501,15 @@ what it sends to the queues changes only at clock edges. Its state is reset on
 the second ``clk`` edge after ``axi_rst_n`` falls, and it sees ``rst_n`` low
 from the second edge after ``rst_n`` falls. Only while both resets are low is
 the port state reset at once. ``axi_rst_n`` must stay low for at least two
-``clk`` cycles, because a shorter pulse can pass the synchronizer unseen. The
-AXI inputs are sampled as synchronous inputs on ``clk``, so the master must
-change them only at ``clk`` edges, also as ``axi_rst_n`` asserts.
+``clk`` cycles, because a shorter pulse can pass the synchronizer unseen.
+
+The AXI inputs are synchronous to ``clk``, but a master that the interconnect
+resets with ``axi_rst_n`` drops its VALIDs, and can change any other output,
+as ``axi_rst_n`` falls, between edges. The port takes a handshake only on an
+edge at which ``axi_rst_n`` is high, and each handshake is decided by one flop
+of the port. Every strobe and word that reaches the queues, the image and the
+update bus comes from the port's flops, so they change only at ``clk`` edges,
+whatever the master does, and every count agrees with its pointers.
 
 .. list-table::
    :header-rows: 1
@@ -2496,14 +2520,16 @@ change them only at ``clk`` edges, also as ``axi_rst_n`` asserts.
      - The PKT_IN and PKT_OUT queues are emptied, IN_TAKEN and the image are
        cleared, SOURCE and KEEP return to 0 (pads, not kept), and the TAP
        update waiting in the one-entry register is dropped, all at once.
-       Handshakes on the first two ``clk`` edges after ``rst_n`` falls are
-       handled as if they came just before it: the reset clears what a write
-       beat wrote, a register read beat returns what it finds with OKAY
-       (normally the reset values), a PKT_OUT read beat finds the queue empty
-       and fails, and an UPDATE whose pulse was sent whole and whose response
-       comes then is answered OKAY. A read beat taken on the edge at which
-       ``rst_n`` falls can show each bit of RDATA and RRESP from before or
-       after the reset. From the second edge on AWREADY and ARREADY stay low,
+       Write handshakes on the first two ``clk`` edges after ``rst_n`` falls
+       are handled as if they came just before it: the reset clears what a
+       write beat wrote, and an UPDATE whose pulse was sent whole and whose
+       response comes then is answered OKAY. Every read beat fetched on or
+       after the first ``clk`` edge after ``rst_n`` falls completes with
+       SLVERR and reads zero, and a beat fetched before that edge keeps its
+       whole word and its response, also when it is offered after the reset.
+       When ``rst_n`` falls just before an edge, the beat fetched on that edge
+       can fall on either side, and is whole either way. From the second edge
+       on AWREADY and ARREADY stay low,
        and a burst still in progress completes with SLVERR on every remaining
        beat (write beats taken and dropped, read beats zero), also an UPDATE
        write waiting for its pulse or its response. An UPDATE whose pulse
@@ -2514,18 +2540,20 @@ change them only at ``clk`` edges, also as ``axi_rst_n`` asserts.
        released.
    * - ``axi_rst_n`` alone
      - Every VALID and READY of the port, and RLAST, is low from the moment
-       ``axi_rst_n`` falls until the port leaves reset. The port state goes
-       on to the second ``clk`` edge after the fall, where it is reset, so a
-       beat that the master still offers on those two edges can reach PKT_IN
-       or the image, and a read beat fetched then takes its word from PKT_OUT.
-       After that edge the port accepts nothing while ``axi_rst_n`` is low,
-       ends its bursts with no response and has no response pending, as the
-       interconnect is reset with it. The queues, the image, IN_TAKEN and the
-       packet path are not changed, so queued PKT_IN words go on to the head.
-       An UPDATE write whose pulse has not been sent by that edge is dropped,
-       and one whose pulse has been sent stands. A word that a read beat took
-       from PKT_OUT is lost unless an R handshake delivered it before
-       ``axi_rst_n`` fell. The port takes its first address once ``axi_en``
+       ``axi_rst_n`` falls until the port leaves reset, and the port takes no
+       handshake while ``axi_rst_n`` is low. A W beat whose handshake meets
+       the fall is taken whole or not at all, with the WDATA and WSTRB that
+       the master drives at that edge. The port state goes on to the second
+       ``clk`` edge after the fall, where it is reset, so a beat in the W
+       register reaches PKT_IN or the image if it is passed on by then and is
+       dropped otherwise, and the port can fetch read beats on those edges.
+       From then on the port has no response pending, as the interconnect is
+       reset with it. The queues, the image, IN_TAKEN and the packet path are
+       not changed, so queued PKT_IN words go on to the head. An UPDATE write
+       whose pulse has not been sent by that edge is dropped, and one whose
+       pulse has been sent stands. The PKT_OUT words of fetched beats that no
+       R handshake delivered before ``axi_rst_n`` fell are lost (at most
+       four), and no other word. The port takes its first address once ``axi_en``
        has passed its synchronizer again, on the fifth ``clk`` edge after
        ``axi_rst_n`` rises.
    * - ``trst_n`` alone
@@ -2657,8 +2685,10 @@ Requests that meet
      - Independent. With KEEP at 1 the PKT_IN words stop while PKT_OUT is
        full, and go on as it is read.
    * - ``rst_n`` in the middle of an AXI burst
-     - Beats and a response handled on the first two ``clk`` edges after
-       ``rst_n`` falls behave as if they came just before it. The burst then
+     - Write beats and a write response handled on the first two ``clk``
+       edges after ``rst_n`` falls behave as if they came just before it,
+       and read beats fetched from the first edge after the fall on fail with
+       zero data. The burst then
        completes with SLVERR and no effect on its remaining beats, so the
        master's next access on the same ID is answered normally once the port
        has seen ``rst_n`` released.
