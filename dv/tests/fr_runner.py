@@ -182,6 +182,9 @@ def run(build_dir, toplevel, test_module, seed=1, testcase=None, extra_env=None,
     if label is None:
         names = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
         label = "_".join([test_module] + list(names))
+    # a list of many tests makes a label past the file system's name limit
+    if len(label) > 120:
+        label = f"{label[:80]}_{hashlib.sha256(label.encode()).hexdigest()[:12]}"
     return get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
