@@ -2255,8 +2255,10 @@ The port registers every AXI input before the logic behind it acts on it. A W
 handshake puts the beat into a one-beat W register, and the port passes it on
 to the image, the UPDATE logic or the PKT_IN queue from there, on the next
 ``clk`` edge unless the queue is full or an UPDATE is waiting. WREADY is high
-while the W register is empty or passes its beat on at the next edge, so the
-master can move one beat per cycle. BVALID rises on the edge that passes the
+only while a write burst has had its address handshake and not yet its WLAST
+handshake, and then while the W register is empty or passes its beat on at
+the next edge, so the master can move one beat per cycle. A W beat that the
+master offers before its burst's address handshake waits for it. BVALID rises on the edge that passes the
 last beat of the burst on, which is the edge after its W handshake when
 nothing waits, unless the burst holds an UPDATE beat, whose response waits as
 described under Segment updates.
@@ -2442,8 +2444,8 @@ SLVERR. There are three cuts:
 
 * The quiet point grants a logic BIST run.
 * The quiet point applies a host update that changes SOURCE from 1 to 0.
-* A PKT_IN beat arrives with WSTRB other than ``0xF``. That beat is dropped
-  with the rest.
+* A PKT_IN beat with WSTRB other than ``0xF`` reaches the queue, which is
+  when the W register passes it on. That beat is dropped with the rest.
 
 The first two also empty the queue when no burst is in progress (the burst
 that filled it has already had its OKAY). A host or capture update that
@@ -2543,7 +2545,8 @@ whatever the master does, and every count agrees with its pointers.
        ``axi_rst_n`` falls until the port leaves reset, and the port takes no
        handshake while ``axi_rst_n`` is low. A W beat whose handshake meets
        the fall is taken whole or not at all, with the WDATA and WSTRB that
-       the master drives at that edge. The port state goes on to the second
+       the master drives at that edge, which can be any value if the master
+       changes them as it is reset. The port state goes on to the second
        ``clk`` edge after the fall, where it is reset, so a beat in the W
        register reaches PKT_IN or the image if it is passed on by then and is
        dropped otherwise, and the port can fetch read beats on those edges.
@@ -2552,8 +2555,13 @@ whatever the master does, and every count agrees with its pointers.
        not changed, so queued PKT_IN words go on to the head. An UPDATE write
        whose pulse has not been sent by that edge is dropped, and one whose
        pulse has been sent stands. The PKT_OUT words of fetched beats that no
-       R handshake delivered before ``axi_rst_n`` fell are lost (at most
-       four), and no other word. The port takes its first address once ``axi_en``
+       R handshake delivered before ``axi_rst_n`` fell are lost, and no other
+       word. These are the four beats that can wait for their handshake and
+       one more fetched on the edges after the fall, when the port counted a
+       handshake on the edge of the fall that the master, being reset, did
+       not take. Software cannot tell how many words were lost, so it treats
+       the packets still being returned as lost when it resets the
+       interconnect in the middle of a PKT_OUT read. The port takes its first address once ``axi_en``
        has passed its synchronizer again, on the fifth ``clk`` edge after
        ``axi_rst_n`` rises.
    * - ``trst_n`` alone
