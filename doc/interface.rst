@@ -2267,8 +2267,9 @@ A read beat is fetched on a ``clk`` edge, where the port reads its register
 or takes its PKT_OUT word, and it is offered from the second edge after that
 (RVALID high). The port fetches the first beat on the edge after the AR
 handshake, so RVALID is first high from the third edge after the AR
-handshake. It then fetches one beat per edge while it holds fewer than four
-beats that the master has not taken, so a burst moves one beat per cycle
+handshake. It then fetches one beat on every edge before which fewer than
+four fetched beats wait for their R handshake (a handshake on that same edge
+does not count), so a burst moves one beat per cycle
 while RREADY stays high, and at most four fetched beats wait for their R
 handshake.
 
@@ -2383,7 +2384,8 @@ that UPDATE writes make, registered, one pulse per update, and never sends two
 pulses less than UPD_GAP (4) cycles apart. A TAP update that arrives inside
 the gap waits in a one-entry register and is sent first when the gap ends. A
 TAP update and an UPDATE write that are ready in the same cycle go TAP first.
-So updates reach the units in the order in which they reach ``fr_axi``. The
+An UPDATE write is ready on the edge at which the W register passes its beat
+on, normally the edge after its W handshake. So updates reach the units in the order in which they reach ``fr_axi``. The
 TAP crossing delivers at most one update every 6 TCK cycles, so the
 one-entry register never overflows.
 
@@ -2548,8 +2550,8 @@ whatever the master does, and every count agrees with its pointers.
        the master drives at that edge, which can be any value if the master
        changes them as it is reset. The port state goes on to the second
        ``clk`` edge after the fall, where it is reset, so a beat in the W
-       register reaches PKT_IN or the image if it is passed on by then and is
-       dropped otherwise, and the port can fetch read beats on those edges.
+       register reaches PKT_IN or the image if it is passed on by that edge,
+       that edge included, and is dropped otherwise, and the port can fetch read beats on those edges.
        From then on the port has no response pending, as the interconnect is
        reset with it. The queues, the image, IN_TAKEN and the packet path are
        not changed, so queued PKT_IN words go on to the head. An UPDATE write
