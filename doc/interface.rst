@@ -2244,9 +2244,12 @@ Port
 ~~~~
 
 The port has 32-bit data, a 12-bit byte address (one 4 KB region) and IDs of
-AXI_ID_W bits. It takes one write burst and one read burst at a time, each to
-completion (its last B or R beat), and reads and writes are independent of
-each other. Inside a burst it moves one beat per cycle while the master is
+AXI_ID_W bits. It takes one write burst at a time, to completion (its B
+beat). It takes a read address from the edge that fetches the last beat of
+the previous read burst on (fetching is described below), so beats of
+several read bursts can wait in the port, each with its own RID, and they
+are returned in order. Reads and writes are
+independent of each other. Inside a burst it moves one beat per cycle while the master is
 ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
 beat and is low while RVALID is low, and BRESP and RRESP are OKAY or SLVERR
 (EXOKAY is never given).
@@ -2255,10 +2258,11 @@ The port registers every AXI input before the logic behind it acts on it. A W
 handshake puts the beat into a one-beat W register, and the port passes it on
 to the image, the UPDATE logic or the PKT_IN queue from there, on the next
 ``clk`` edge unless the queue is full or an UPDATE is waiting. WREADY is high
-only while a write burst has had its address handshake and not yet its WLAST
-handshake, and then while the W register is empty or passes its beat on at
-the next edge, so the master can move one beat per cycle. A W beat that the
-master offers before its burst's address handshake waits for it. BVALID rises on the edge that passes the
+only from the edge of a write burst's address handshake (WREADY can be high
+on that edge, with AWVALID) until its WLAST handshake, and then while the W
+register is empty or passes its beat on at the next edge, so the master can
+move one beat per cycle. A W beat that the master offers before its burst's
+address handshake waits for it. BVALID rises on the edge that passes the
 last beat of the burst on, which is the edge after its W handshake when
 nothing waits, unless the burst holds an UPDATE beat, whose response waits as
 described under Segment updates.
