@@ -184,111 +184,185 @@ module fr_host_in (
   // packet here but that a hunt found and the head drops is a packet of one
   // word, because the head hunts on from the next word. The buffered words
   // behind the header are then framed again, so a packet that ends among them
-  // leaves the right boundary behind it.
-  wire framing_fix = head_framed || head_single;
+  // leaves the right boundary behind it. The decision comes late in the
+  // cycle, so we work out the next framing for each of its three outcomes side
+  // by side and select with the decision last. Outcome KEEP is no correction,
+  // TAKEN a header taken by its length and SINGLE a header dropped as one word.
+  localparam OUTCOMES = 3;
+  localparam integer KEEP = 0;
+  localparam integer TAKEN = 1;
+  localparam integer SINGLE = 2;
 
-  // We frame the queue again from small compares made side by side, which
-  // keeps the 16-bit counts off the serial path (three chained decrements
-  // missed the clock). Candidate 0 is the header the head decides, or the
-  // framing as it stands when there is no correction, and candidate 1 + r is
-  // queue entry r. Each is a possible packet start with its open flag and
-  // payload count, and eq[j] says that it is open with j payload words due.
-  localparam CANDIDATES = IN_DEPTH + 1;
-  localparam EQ_W = 5;
-  reg [CANDIDATES-1:0] cand_open;
-  reg [FR_HDR_LEN_W-1:0] cand_left[0:CANDIDATES-1];
-  reg [EQ_W-1:0] cand_eq[0:CANDIDATES-1];
-  integer r;
-  integer j;
-
-  always @(*) begin
-    cand_open[0] = framing_fix ? head_framed : frame_open_q;
-    cand_left[0] = framing_fix ? head_length : frame_left_q;
-    for (r = 0; r < IN_DEPTH; r = r + 1) begin
-      cand_open[r+1] = fifo_q[r][FRAMES_BIT];
-      cand_left[r+1] = fifo_q[r][FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
-    end
-    for (r = 0; r < CANDIDATES; r = r + 1) begin
-      for (j = 0; j < EQ_W; j = j + 1) begin
-        cand_eq[r][j] = cand_open[r] && (cand_left[r] == j[FR_HDR_LEN_W-1:0]);
-      end
-    end
-  end
-
-  // Which queue entries sit at a boundary, and the last packet start among
-  // the entries held, with the words of it already behind (skip).
-  reg [IN_DEPTH-1:0] at_boundary;
-  reg [1:0] last_start;
-  reg [1:0] skip;
-  reg [IN_DEPTH-1:0] fixed_opened;
-  integer b;
-
-  always @(*) begin
-    at_boundary[0] = !cand_open[0];
-    at_boundary[1] = at_boundary[0] ? !cand_open[1] : cand_eq[0][0];
-    at_boundary[2] = at_boundary[1] ? !cand_open[2] : (at_boundary[0] ? cand_eq[1][0] : cand_eq[0][1]);
-
-    last_start = 2'd0;
-    skip = 2'd0;
-    if (framing_fix) begin
-      case (fifo_count_q)
-        2'd1: begin
-          last_start = at_boundary[0] ? 2'd1 : 2'd0;
-          skip = at_boundary[0] ? 2'd0 : 2'd1;
-        end
-        2'd2: begin
-          last_start = at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0);
-          skip = at_boundary[1] ? 2'd0 : (at_boundary[0] ? 2'd1 : 2'd2);
-        end
-        2'd3: begin
-          last_start = at_boundary[2] ? 2'd3 : (at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0));
-          skip = at_boundary[2] ? 2'd0 : (at_boundary[1] ? 2'd1 : (at_boundary[0] ? 2'd2 : 2'd3));
-        end
-        default: begin
-          last_start = 2'd0;
-          skip = 2'd0;
-        end
-      endcase
-    end
-
-    fixed_opened = fifo_opened_q;
-    for (b = 0; b < IN_DEPTH; b = b + 1) begin
-      if (framing_fix && (b[COUNT_W-1:0] < fifo_count_q))
-        fixed_opened[b] = at_boundary[b] && cand_open[b+1];
-    end
-  end
-
-  // framing before the registered word
-  wire start_open = cand_open[last_start];
-  wire [FR_HDR_LEN_W-1:0] start_left = cand_left[last_start];
-  wire [EQ_W-1:0] start_eq = cand_eq[last_start];
-  wire base_open = (skip == 2'd0) ? start_open : !start_eq[{1'b0, skip}-3'd1];
-  wire base_left_zero = start_eq[{1'b0, skip}];
-  wire base_left_one = start_eq[{1'b0, skip}+3'd1];
-  wire [FR_HDR_LEN_W-1:0] base_left = start_left - {{(FR_HDR_LEN_W - 2) {1'b0}}, skip};
-  wire [FR_HDR_LEN_W-1:0] base_left_dec = start_left - {{(FR_HDR_LEN_W - 3) {1'b0}}, {1'b0, skip} + 3'd1};
   wire frame_length_zero = (in_length == {FR_HDR_LEN_W{1'b0}});
-  wire opened_now = !base_open && frame_header_ok;
 
-  // Words still due after the registered word, as flags. The boundary comes
-  // next when none is due, or when the word taken now is the last one. A word
-  // taken at a boundary is a header, so it is checked straight off the input to
-  // stop behind it without a pause when it is a packet of one word.
+  // A word taken at a boundary is a header, so it is checked straight off the
+  // input to stop behind it without a pause when it is a packet of one word.
   wire pad_frames = frames_by_length(word_in_data);
+
+  // next framing of each outcome
+  wire [OUTCOMES-1:0] outcome_open;
+  wire [OUTCOMES*FR_HDR_LEN_W-1:0] outcome_left;
+  wire [OUTCOMES*IN_DEPTH-1:0] outcome_fixed_opened;
+  wire [OUTCOMES-1:0] outcome_opened_now;
+  wire [OUTCOMES-1:0] outcome_due_none;
+  wire [OUTCOMES-1:0] outcome_due_one;
+
+  genvar g;
+  generate
+    for (g = 0; g < OUTCOMES; g = g + 1) begin : g_outcome
+      localparam FIX = (g != KEEP);
+
+      // We frame the queue again from small compares made side by side, which
+      // keeps the 16-bit counts off the serial path. Candidate 0 is the
+      // framing as it stands for KEEP, or as the outcome sets it at the decided
+      // header, and candidate 1 + r is queue entry r. Each is a possible packet
+      // start with its open flag and payload count, and eq[j] says that it is
+      // open with j payload words due.
+      localparam CANDIDATES = IN_DEPTH + 1;
+      localparam EQ_W = 5;
+      reg [CANDIDATES-1:0] cand_open;
+      reg [FR_HDR_LEN_W-1:0] cand_left[0:CANDIDATES-1];
+      reg [EQ_W-1:0] cand_eq[0:CANDIDATES-1];
+      integer r;
+      integer j;
+
+      always @(*) begin
+        if (g == KEEP) begin
+          cand_open[0] = frame_open_q;
+          cand_left[0] = frame_left_q;
+        end else begin
+          cand_open[0] = (g == TAKEN);
+          cand_left[0] = head_length;
+        end
+        for (r = 0; r < IN_DEPTH; r = r + 1) begin
+          cand_open[r+1] = fifo_q[r][FRAMES_BIT];
+          cand_left[r+1] = fifo_q[r][FR_HDR_LEN_LSB+:FR_HDR_LEN_W];
+        end
+        for (r = 0; r < CANDIDATES; r = r + 1) begin
+          for (j = 0; j < EQ_W; j = j + 1) begin
+            cand_eq[r][j] = cand_open[r] && (cand_left[r] == j[FR_HDR_LEN_W-1:0]);
+          end
+        end
+      end
+
+      // Which queue entries sit at a boundary, and the last packet start
+      // among the entries held, with the words of it already behind (skip).
+      reg [IN_DEPTH-1:0] at_boundary;
+      reg [1:0] last_start;
+      reg [1:0] skip;
+      reg [IN_DEPTH-1:0] entry_opened;
+      integer b;
+
+      always @(*) begin
+        at_boundary[0] = !cand_open[0];
+        at_boundary[1] = at_boundary[0] ? !cand_open[1] : cand_eq[0][0];
+        at_boundary[2] = at_boundary[1] ? !cand_open[2] : (at_boundary[0] ? cand_eq[1][0] : cand_eq[0][1]);
+
+        last_start = 2'd0;
+        skip = 2'd0;
+        if (FIX) begin
+          case (fifo_count_q)
+            2'd1: begin
+              last_start = at_boundary[0] ? 2'd1 : 2'd0;
+              skip = at_boundary[0] ? 2'd0 : 2'd1;
+            end
+            2'd2: begin
+              last_start = at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0);
+              skip = at_boundary[1] ? 2'd0 : (at_boundary[0] ? 2'd1 : 2'd2);
+            end
+            2'd3: begin
+              last_start = at_boundary[2] ? 2'd3 : (at_boundary[1] ? 2'd2 : (at_boundary[0] ? 2'd1 : 2'd0));
+              skip = at_boundary[2] ? 2'd0 : (at_boundary[1] ? 2'd1 : (at_boundary[0] ? 2'd2 : 2'd3));
+            end
+            default: begin
+              last_start = 2'd0;
+              skip = 2'd0;
+            end
+          endcase
+        end
+
+        entry_opened = fifo_opened_q;
+        for (b = 0; b < IN_DEPTH; b = b + 1) begin
+          if (FIX && (b[COUNT_W-1:0] < fifo_count_q))
+            entry_opened[b] = at_boundary[b] && cand_open[b+1];
+        end
+      end
+
+      // framing before the registered word
+      wire start_open = cand_open[last_start];
+      wire [FR_HDR_LEN_W-1:0] start_left = cand_left[last_start];
+      wire [EQ_W-1:0] start_eq = cand_eq[last_start];
+      wire base_open = (skip == 2'd0) ? start_open : !start_eq[{1'b0, skip}-3'd1];
+      wire base_left_zero = start_eq[{1'b0, skip}];
+      wire base_left_one = start_eq[{1'b0, skip}+3'd1];
+
+      // framing after the registered word, with one subtract for the words
+      // skipped and the word taken now
+      wire next_open = in_word_valid_q ? (base_open ? !base_left_zero : frame_header_ok) : base_open;
+      wire left_step = in_word_valid_q && base_open && !base_left_zero;
+      wire [2:0] left_minus = {1'b0, skip} + {2'b00, left_step};
+      wire [FR_HDR_LEN_W-1:0] next_left = (in_word_valid_q && !base_open) ? in_length :
+          start_left - {{(FR_HDR_LEN_W - 3) {1'b0}}, left_minus};
+
+      // Words still due after the registered word, as flags. The boundary
+      // comes next when none is due, or when the word taken now is the last
+      // one.
+      reg next_due_none;
+      reg next_due_one;
+      always @(*) begin
+        if (!in_word_valid_q) begin
+          next_due_none = !base_open;
+          next_due_one  = base_left_zero;
+        end else if (!base_open) begin
+          next_due_none = !frame_header_ok;
+          next_due_one  = frame_length_zero;
+        end else begin
+          next_due_none = base_left_zero;
+          next_due_one  = base_left_one;
+        end
+        if (next_due_none) next_due_one = !pad_frames;
+      end
+
+      assign outcome_open[g] = next_open;
+      assign outcome_left[g*FR_HDR_LEN_W+:FR_HDR_LEN_W] = next_left;
+      assign outcome_fixed_opened[g*IN_DEPTH+:IN_DEPTH] = entry_opened;
+      assign outcome_opened_now[g] = !base_open && frame_header_ok;
+      assign outcome_due_none[g] = next_due_none;
+      assign outcome_due_one[g] = next_due_one;
+    end
+  endgenerate
+
+  // head decision
+  reg frame_open_d;
+  reg [FR_HDR_LEN_W-1:0] frame_left_d;
+  reg [IN_DEPTH-1:0] fixed_opened;
+  reg opened_now;
   reg due_none;
   reg due_one;
+
   always @(*) begin
-    if (!in_word_valid_q) begin
-      due_none = !base_open;
-      due_one  = base_left_zero;
-    end else if (!base_open) begin
-      due_none = !frame_header_ok;
-      due_one  = frame_length_zero;
+    if (head_framed) begin
+      frame_open_d = outcome_open[TAKEN];
+      frame_left_d = outcome_left[TAKEN*FR_HDR_LEN_W+:FR_HDR_LEN_W];
+      fixed_opened = outcome_fixed_opened[TAKEN*IN_DEPTH+:IN_DEPTH];
+      opened_now = outcome_opened_now[TAKEN];
+      due_none = outcome_due_none[TAKEN];
+      due_one = outcome_due_one[TAKEN];
+    end else if (head_single) begin
+      frame_open_d = outcome_open[SINGLE];
+      frame_left_d = outcome_left[SINGLE*FR_HDR_LEN_W+:FR_HDR_LEN_W];
+      fixed_opened = outcome_fixed_opened[SINGLE*IN_DEPTH+:IN_DEPTH];
+      opened_now = outcome_opened_now[SINGLE];
+      due_none = outcome_due_none[SINGLE];
+      due_one = outcome_due_one[SINGLE];
     end else begin
-      due_none = base_left_zero;
-      due_one  = base_left_one;
+      frame_open_d = outcome_open[KEEP];
+      frame_left_d = outcome_left[KEEP*FR_HDR_LEN_W+:FR_HDR_LEN_W];
+      fixed_opened = outcome_fixed_opened[KEEP*IN_DEPTH+:IN_DEPTH];
+      opened_now = outcome_opened_now[KEEP];
+      due_none = outcome_due_none[KEEP];
+      due_one = outcome_due_one[KEEP];
     end
-    if (due_none) due_one = !pad_frames;
   end
 
   // The head framing can part from the pad framing after a length error, so a
@@ -308,18 +382,9 @@ module fr_host_in (
     if (!rst_n) begin
       frame_open_q <= 1'b0;
       frame_left_q <= {FR_HDR_LEN_W{1'b0}};
-    end else if (!in_word_valid_q) begin
-      frame_open_q <= base_open;
-      frame_left_q <= base_left;
-    end else if (!base_open) begin
-      frame_open_q <= frame_header_ok;
-      frame_left_q <= in_length;
-    end else if (base_left_zero) begin
-      frame_open_q <= 1'b0;
-      frame_left_q <= base_left;
     end else begin
-      frame_open_q <= 1'b1;
-      frame_left_q <= base_left_dec;
+      frame_open_q <= frame_open_d;
+      frame_left_q <= frame_left_d;
     end
   end
 
