@@ -563,8 +563,30 @@ through ``fr_sync2`` synchronizers, so the port state is reset just after a
 port sees ``rst_n`` through an ``fr_rst_sync`` and an ``fr_sync2`` and reads
 only that copy, to refuse new addresses and to finish a burst with SLVERR. A
 reset of either side alone therefore never leaves the master without a
-response (design review A4), and the queues see the port's strobes change only
-at clock edges.
+response (design review A4).
+
+A master that the interconnect resets can change its outputs between edges,
+so nothing behind the port sees a master input before a port flop has taken
+it (design review D18). A W beat goes into a one-beat register whose valid
+flop alone decides the handshake; its data flops load from a clock gate whose
+enable is made of port flops, so they never disagree with that flop about
+the enable. The write decode, the PKT_IN push, the image strobes and the
+UPDATE request all work from the register. On the read side every beat is
+fetched into a four-entry buffer on an edge that port flops decide, and
+PKT_OUT pops only there. A beat waits two edges before it is offered, because
+only then does the port's two-flop view of ``rst_n`` cover the edge of the
+fetch: a beat whose fetch met the reset is failed and zeroed, and one fetched
+earlier is offered whole (design review D19). Four entries are what one beat
+per cycle needs when the fetch cannot see RREADY: three beats are in flight
+while the oldest is being taken. The beat on the edge at which ``rst_n``
+falls relies on one path length: the reset reaches the synchronizer's first
+flop directly, and the beat's data flops only through a register and the
+read mux, so a beat that the reset touched is always seen as failed.
+
+To keep the PKT_IN stream within a point of the pads, the first W beat can
+come on the edge of its address handshake, and the next read address is
+taken on the edge that fetches the last beat of a burst, so neither the
+register nor the buffer adds a gap between bursts (design review D25).
 
 .. list-table:: AXI access figures from ``make synth``
    :header-rows: 1

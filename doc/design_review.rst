@@ -287,8 +287,8 @@ Found during design
      - high
      - The port sees ``rst_n`` through ``fr_rst_sync`` and ``fr_sync2`` on
        ``clk`` and the grant through one flop. The specification states the
-       two edges in which the port has not yet seen the reset, and that a
-       read beat on the edge of the fall can mix bits (README known issues).
+       two edges in which the port has not yet seen the reset, and D19 fails
+       every read beat fetched in them.
      - RTL lint without the SYNCASYNCNET waiver (``make lint``);
        ``test_axi_unit``: ``test_core_reset``; ``test_axi_access``:
        ``test_rst_mid_burst``, ``test_first_access_after_rst``;
@@ -305,7 +305,7 @@ Found during design
        clears just after a ``clk`` edge; only with ``rst_n`` also low does it
        clear at once. The handshake outputs drop with ``axi_rst_n``, which
        also resets the master. The specification asks for a reset of at least
-       two cycles and for AXI inputs that change at ``clk`` edges.
+       two cycles, and D18 keeps the master's inputs away from the queues.
      - RTL lint; ``test_reset_crossings``; ``test_axi_unit``:
        ``test_port_reset``; ``fr_axi_chk`` (port reset only at an edge,
        queue counts agree with pointers)
@@ -363,6 +363,117 @@ Found during design
      - The specification (Clocks and resets) states it and what logic that
        samples these outputs must do.
      - None; a specification statement
+   * - D18
+     - ``axi_rst_n`` asserts late in a cycle while PKT_IN and PKT_OUT stream,
+       and the master, reset with it, drops WVALID and RREADY at once. The
+       W handshake fed the PKT_IN push and the image strobes, and RREADY the
+       PKT_OUT pop, with no flop between, so each bit of the queue counts and
+       pointers could take the push or pop or not: PKT_OUT could overflow or
+       stop the head for good, and PKT_IN lose, repeat or refuse words.
+     - high
+     - A one-beat W register and a four-beat read buffer. One port flop
+       decides each handshake, every take is gated with ``axi_rst_n``, and the
+       queues, the image and the update bus see port flops only. The
+       specification no longer asks the master to change its inputs at
+       ``clk`` edges.
+     - ``test_axi_unit``: ``test_inputs_between_edges`` (on the earlier
+       design seven of the nine strobes changed between edges);
+       ``test_reset_crossings``: ``test_axi_rst_between_edges`` (the
+       stream and the resend at the top level; in zero-delay simulation it
+       passes on the earlier design too); ``fr_axi_chk``
+   * - D19
+     - Software reads the top segment view after a failing MBIST run and
+       ``rst_n`` falls just before the edge that fetches the beat. The beat
+       took the view as ``rst_n`` cleared it, so each bit could come from
+       before or after the reset, with OKAY (DONE 1 and FAIL 0 is a pass that
+       never happened).
+     - high
+     - A beat is offered two edges after its fetch and fails when the port's
+       view of ``rst_n`` is low at either edge after the fetch, so every
+       beat fetched from the first edge after the fall fails with zero data
+       and an earlier one keeps its whole word.
+     - ``test_axi_unit``: ``test_core_reset_fetch``;
+       ``test_reset_crossings``: ``test_rst_at_view_fetch`` (the earlier
+       design returned the reset values with OKAY); ``fr_axi_chk``
+   * - D20
+     - Review of D18's plan: ``rst_n`` alone with PKT_IN full, a beat in the
+       W register and the last beat offered. The reset empties the queue
+       between edges, so a WREADY made from the queue's room could rise
+       between edges, and the master and the W register see the handshake
+       differently: no B, or a B before the last beat.
+     - high
+     - WREADY and every other port output are made of port flops, and the
+       queue's room reaches the port through one flop.
+     - ``fr_axi_chk`` (a W beat enters the register only by a handshake);
+       ``test_axi_unit``: ``test_core_reset``, ``test_port_reset``
+   * - D21
+     - Review of D18's plan: with WREADY high whenever the W register is
+       empty, a W beat offered before its address is taken while the
+       previous burst waits for BREADY, with no burst to decode it against.
+     - medium
+     - WREADY is high only inside a write burst, from the edge of its
+       address handshake to its WLAST handshake.
+     - ``fr_axi_chk``: ``a_w_in_burst`` and ``a_master_wlast`` in every AXI
+       test
+   * - D22
+     - Review of D18's plan: a two-beat FIXED burst to UPDATE, the first beat
+       waiting for its pulse, the second in the W register, and a short
+       ``rst_n`` pulse. A beat taken before the reset could reach the update
+       bus after the units had left it, and the waiting UPDATE itself was
+       still sent after the release (found by ``test_core_reset``).
+     - medium
+     - A burst drops every beat passed on once the port has seen ``rst_n``
+       low, and the update bus grants no UPDATE after a reset until it has
+       seen the port without a request.
+     - ``test_axi_unit``: ``test_core_reset``; ``fr_axi_chk``:
+       ``a_no_grant_in_core_reset``
+   * - D23
+     - Review of D18's plan: a cut lands on the edge at which the W register
+       passes a PKT_IN beat on, and a beat with partial strobes waits behind
+       a full queue. If the push won over the flush, the word would stay in
+       PKT_IN ahead of the resend from IN_TAKEN.
+     - medium
+     - The flush wins and the beat is dropped with the rest. The
+       specification names the edge of the strobe cut (where the beat
+       reaches the queue).
+     - ``test_axi_unit``: ``test_pkt_in_cut``; ``test_axi_packets``: the
+       three cuts with their resends
+   * - D24
+     - Review of D18's plan: ``axi_rst_n`` falls on an edge with four beats
+       waiting in the read buffer. The port can count a handshake that the
+       master, being reset, does not take, and fetch once more, so five
+       PKT_OUT words are lost, and software cannot tell how many.
+     - low
+     - None in the design: the words of fetched beats are gone once the
+       interconnect is reset. The specification states the bound and that
+       software treats the packets still being returned as lost.
+     - ``test_axi_unit``: ``test_port_reset``; ``test_reset_crossings``:
+       ``test_axi_rst_between_edges`` (lost words within the bound)
+   * - D25
+     - With the W register and the read buffer, the B response came one edge
+       later and the first read beat two, and the port took the next address
+       only after the last B or R handshake. The PKT_IN stream with KEEP fell
+       to 98.5 percent against 99.8 on the pads, past the one-point budget.
+     - medium
+     - The first W beat can come on the edge of its address handshake, and
+       a read address is taken from the edge that fetches the last beat of
+       the previous read burst, each beat carrying its RID.
+     - ``test_axi_packets``: ``test_axi_packets_efficiency``;
+       ``test_axi_unit``: ``test_read_overlap`` (RIDs and handshake edges
+       of overlapping read bursts)
+   * - D26
+     - Review of D19's plan: a beat fetched on the edge just after ``rst_n``
+       falls keeps its word only if the synchronizer's first flop sees the
+       reset no later than the reset reaches the beat's data flops through a
+       register and the read mux, and a W beat on the edge at which
+       ``axi_rst_n`` falls is whole only if the W register sees the reset
+       before the master's reset changes WDATA.
+     - low
+     - None in the design: both hold by path length (one flop against a
+       register and a read mux, and the master's own reset-to-output delay).
+       The architecture states the assumption and the layout constraints say
+       why ``axi_rst_n`` is not timed.
+     - None; zero-delay simulation cannot show either race
 
 Review of the later architecture changes
 ----------------------------------------

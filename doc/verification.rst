@@ -972,9 +972,15 @@ reset. The register map model (``dv/model/fr_axi_model.py``) gives the
 outcome of any burst beat by beat, the image, the value an UPDATE sends, the
 STATUS word, the SOURCE and KEEP shadows, the PKT_IN refusals, cuts and
 IN_TAKEN, and PKT_OUT as a queue of the words that the scan model returns.
-``fr_axi_chk`` asserts the AXI rules at the port (VALID and payload held
-until READY, one B per burst after its last beat, RLAST, IDs echoed, no
-handshake in reset), PKT_OUT never written when full, update pulses at least
+The bench also checks the port's timing on every burst: no B sooner than the
+edge after the last W handshake, and no R beat sooner than the third edge
+after its fetch, with the fetch edges worked out from the AR handshakes by
+the rule of the specification. ``fr_axi_chk`` asserts the AXI rules at the
+port (VALID and payload held until READY, one B per burst after its last
+beat, RLAST, IDs echoed, no handshake in reset), the W register and the read
+buffer against a small model of each (a beat enters only by a handshake and
+leaves whole, at most four beats wait, a beat is offered on the second edge
+after its fetch, a beat fetched after the port saw ``rst_n`` fails), PKT_OUT never written when full, update pulses at least
 UPD_GAP apart and the TAP slot never overrun, and ``fr_host_chk`` asserts the
 credit and, per returned packet, pad words out at most ring words in.
 
@@ -989,7 +995,19 @@ credit and, per returned packet, pad words out at most ring words in.
        delay, PKT_IN flow under ready patterns, the three cuts with 2,000
        words resent from IN_TAKEN, PKT_OUT fill, stalls and empty reads (also
        at RET_DEPTH 5), ``rst_n`` and ``axi_rst_n`` alone in mid-burst and the
-       first cycle after each
+       first cycle after each; the B, W and R timing of the port
+       (``test_port_timing``); every master input moved between ``clk``
+       edges, at offsets from 1 ps to 1,998 ps, and ``axi_rst_n`` falling at
+       eight points of a cycle in PKT_IN, IMAGE and PKT_OUT bursts, with a
+       watch that fails on any change of the port's strobes and words into
+       PKT_IN, PKT_OUT and the image away from a rising edge
+       (``test_inputs_between_edges``); ``rst_n`` falling at seven points
+       around the fetch edge of a read beat, on a segment view and on IMAGE
+       (``test_core_reset_fetch``); read bursts of at least three IDs in flight at
+       once, mixing registers and PKT_OUT with refused bursts between them,
+       each AR and R handshake on the edge that the Port rules give, and four
+       beats fetched ahead across a burst boundary while RREADY stalls
+       (``test_read_overlap``)
    * - ``test_axi_access``
      - the register map on the 2-node build: ID, STATUS, IMAGE under random
        strobes and bursts, register bursts with a failing beat in the middle,
@@ -1035,7 +1053,13 @@ credit and, per returned packet, pad words out at most ring words in.
        edge; ``axi_rst_n`` while an UPDATE waits, each segment old or whole;
        ``trst_n`` swept around the delivery of a TAP update with UPD_COUNT;
        ``rst_n`` while a TAP update crosses and another waits; Capture-DR
-       swept over the fall of ``rst_n``
+       swept over the fall of ``rst_n``; ``axi_rst_n`` falling at seven
+       points between edges with WVALID and RREADY dropping and WSTRB and
+       WDATA changing at the same instant, in a KEEP stream from PKT_IN, with
+       the resend from IN_TAKEN and the returned stream checked
+       (``test_axi_rst_between_edges``); ``rst_n`` falling around the fetch
+       edge of a top segment read after a failing MBIST run, SLVERR and zero
+       before it and the whole word after it (``test_rst_at_view_fetch``)
 
 Coverage
 --------

@@ -86,7 +86,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2 [all_outputs]
 
 # Asynchronous inputs
-# axi_en and axi_rst_n come from other reset and security domains of the SoC
-# and reach only the first stage of an fr_sync2 or fr_rst_sync, which resolves
-# the metastability, so their paths are not timed against clk.
+# axi_en and axi_rst_n come from other reset and security domains of the SoC,
+# so their paths are not timed against clk. axi_en reaches only the first stage
+# of an fr_sync2. axi_rst_n also holds the port's VALID and READY outputs low
+# and gates the one flop per channel that decides a handshake; the master is
+# reset with it, so a handshake on the edge of its fall may go either way.
 set_false_path -from [get_ports -quiet {axi_en axi_rst_n}]

@@ -148,6 +148,8 @@ class Burst:
     resp_cycle: int = None
     lost: bool = False
     ended: Event = dataclass_field(default_factory=Event)
+    # fetch edge of each read beat delivered so far
+    fetches: list = dataclass_field(default_factory=list)
 
     @property
     def words(self):
@@ -156,6 +158,75 @@ class Burst:
     @property
     def resps(self):
         return [beat.resp for beat in self.beats]
+
+
+def handshake_edge(cycle):
+    """The rising clk edge of a handshake that the monitor logged in cycle: edge n is the one after which the
+    testbench's cycle count reads n."""
+    return cycle + 1
+
+
+def fetch_edges(record, until=None):
+    """The edges on which the port fetches the beats of a read burst. The first beat is fetched on the edge
+    after the AR handshake, and each later one on the next edge before which fewer than four fetched beats
+    wait for their R handshake, a handshake on that edge still counting as waiting. Beats whose turn depends
+    on an R handshake that has not come are left out; with until, so are beats fetched after that edge."""
+    address = handshake_edge(record.address_cycle)
+    taken = [handshake_edge(beat.cycle) for beat in record.beats]
+    edges = []
+    while len(edges) < record.length:
+        index = len(edges)
+        edge = address + 1 if index == 0 else edges[-1] + 1
+        if index >= 4:
+            if index - 4 >= len(taken):
+                break
+            edge = max(edge, taken[index - 4] + 1)
+        if until is not None and edge > until:
+            break
+        edges.append(edge)
+    return edges
+
+
+def lost_bounds(record, fall):
+    """Fewest and most beats of a read that the port had fetched and no R handshake delivered when axi_rst_n
+    fell after edge fall. The port goes on fetching on the two edges after the fall, where the master takes
+    no beat."""
+    if record.address_cycle is None:
+        return 0, 0
+    delivered = len(record.beats)
+    return (max(0, len(fetch_edges(record, fall)) - delivered),
+            max(0, len(fetch_edges(record, fall + 2)) - delivered))
+
+
+def reset_read_problems(record, expected, first_edge, either=False, label="read"):
+    """Beats of a read burst that rst_n met, against the words expected[i] they hold without the reset. A beat
+    fetched before first_edge, the first clk edge after rst_n fell, keeps its whole word with OKAY, and one
+    fetched on that edge or later reads zero with SLVERR. With either (rst_n fell just before that edge), the
+    beat fetched on it may fall on either side, whole either way. An expected word of None is a beat that fails
+    without the reset too (a PKT_OUT beat on an empty queue)."""
+    problems = []
+    failed = False
+    for index, (beat, fetch) in enumerate(zip(record.beats, fetch_edges(record))):
+        whole = expected[index] is not None and (beat.data, beat.resp) == (expected[index], OKAY)
+        zero = (beat.data, beat.resp) == (0, SLVERR)
+        if expected[index] is None:
+            good = zero
+        elif fetch < first_edge:
+            good = whole
+        elif fetch >= first_edge + int(either):
+            good = zero
+        else:
+            good = whole or zero
+        # the fetches come in order, so no whole word follows a beat that the reset failed
+        good = good and not (whole and failed)
+        failed = failed or (zero and expected[index] is not None)
+        if not good:
+            problems.append(f"{label}: beat {index} fetched on edge {fetch}, rst_n before edge {first_edge}: "
+                            f"{beat.data:#010x} {RESP_NAMES[beat.resp]}, whole word "
+                            f"{'none' if expected[index] is None else hex(expected[index])}")
+    if record.lost or len(record.beats) != record.length:
+        problems.append(f"{label}: burst of {record.length} beats ended after {len(record.beats)}")
+    return problems[:4]
 
 
 class AxiBench:
@@ -192,6 +263,9 @@ class AxiBench:
         self.epoch = 0
         self.in_reset = True
         self.release_cycle = None
+        # handshakes logged at the last falling clk edge, void if axi_rst_n falls before the next rising one
+        self._logged_cycle = None
+        self._logged = []
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._reset_watch())
 
@@ -224,11 +298,18 @@ class AxiBench:
         self.dut.axi_en.value = level
         await self.cycles(settle)
 
-    async def assert_axi_reset(self):
-        """axi_rst_n falls shortly after a rising clk edge, so no handshake is half seen."""
+    async def assert_axi_reset(self, offset=100, scramble=None):
+        """axi_rst_n falls offset ps after the next rising clk edge. The master drops its VALIDs and READYs at
+        that instant, and with scramble (a random.Random) it drives new WDATA and WSTRB there too."""
         await RisingEdge(self.clk)
-        await Timer(100, unit="ps")
-        self.dut.axi_rst_n.value = 0
+        await Timer(offset, unit="ps")
+        dut = self.dut
+        dut.axi_rst_n.value = 0
+        for name in ("axi_awvalid", "axi_wvalid", "axi_bready", "axi_arvalid", "axi_rready"):
+            getattr(dut, name).value = 0
+        if scramble is not None:
+            dut.axi_wdata.value = scramble.getrandbits(32)
+            dut.axi_wstrb.value = scramble.choice([0x0, 0x1, 0x3, 0x7, 0x8, 0xC, 0xE])
         self.in_reset = True
 
     async def release_axi_reset(self):
@@ -249,7 +330,7 @@ class AxiBench:
 
     def port_outputs_high(self):
         dut = self.dut
-        names = ("axi_awready", "axi_wready", "axi_bvalid", "axi_arready", "axi_rvalid")
+        names = ("axi_awready", "axi_wready", "axi_bvalid", "axi_arready", "axi_rvalid", "axi_rlast")
         return {name for name in names if getattr(dut, name).value != 0}
 
     async def cycles(self, count):
@@ -262,12 +343,29 @@ class AxiBench:
         while True:
             await FallingEdge(dut.axi_rst_n)
             self.epoch += 1
+            if self.clk.value == 0 and self._logged_cycle == self.cycle:
+                self._void_logged()
             # bursts in flight end with no response, and the master flushes its own state on the same edge
             for queue in (self._writes, self._reads):
                 while queue:
                     burst = queue.popleft()
                     burst.lost = True
                     burst.ended.set()
+
+    def _void_logged(self):
+        """axi_rst_n fell after the falling clk edge at which the monitor logged these handshakes, so the port
+        never took them."""
+        for kind, burst in reversed(self._logged):
+            if kind in ("aw", "ar"):
+                burst.address_cycle = None
+            elif kind == "w":
+                burst.w_cycles.pop()
+            elif kind == "r":
+                burst.beats.pop()
+                burst.fetches.pop()
+            if kind in ("b", "r") and burst.resp_cycle is not None:
+                burst.resp, burst.resp_cycle, burst.lost = None, None, True
+        self._logged = []
 
     def _violation(self, text):
         self.violations.append(f"cycle {self.cycle}: {text}")
@@ -288,6 +386,8 @@ class AxiBench:
                         self._violation(f"{name} high while axi_rst_n is low")
                 continue
             cycle = self.cycle
+            self._logged_cycle = cycle
+            self._logged = []
             if dut.axi_awvalid.value == 1 and dut.axi_awready.value == 1:
                 self._aw_handshake(cycle)
             if dut.axi_wvalid.value == 1 and dut.axi_wready.value == 1:
@@ -305,6 +405,7 @@ class AxiBench:
             self._violation("AW handshake with no write issued")
             return
         burst.address_cycle = cycle
+        self._logged.append(("aw", burst))
 
     def _w_handshake(self, cycle):
         burst = next((b for b in self._writes if len(b.w_cycles) < b.length), None)
@@ -312,6 +413,7 @@ class AxiBench:
             self._violation("W handshake with no write beat issued")
             return
         burst.w_cycles.append(cycle)
+        self._logged.append(("w", burst))
 
     def _b_handshake(self, cycle):
         dut = self.dut
@@ -322,11 +424,16 @@ class AxiBench:
         burst = self._writes[0]
         if burst.address_cycle is None or len(burst.w_cycles) < burst.length:
             self._violation(f"B for the write at {burst.address:#05x} before its address and last data beat")
+        elif cycle < burst.w_cycles[-1] + 2:
+            # the last beat waits in the W register for one edge at least, and BVALID rises when it leaves
+            self._violation(f"B of the write at {burst.address:#05x} on edge {handshake_edge(cycle)}, its last W "
+                            f"beat on edge {handshake_edge(burst.w_cycles[-1])}")
         if bid != burst.id:
             self._violation(f"BID {bid}, the write at {burst.address:#05x} has AWID {burst.id}")
         self._writes.popleft()
         burst.resp, burst.resp_cycle = bresp, cycle
         burst.ended.set()
+        self._logged.append(("b", burst))
 
     def _ar_handshake(self, cycle):
         burst = next((b for b in self._reads if b.address_cycle is None), None)
@@ -334,6 +441,7 @@ class AxiBench:
             self._violation("AR handshake with no read issued")
             return
         burst.address_cycle = cycle
+        self._logged.append(("ar", burst))
 
     def _r_handshake(self, cycle):
         dut = self.dut
@@ -344,6 +452,16 @@ class AxiBench:
             return
         burst = self._reads[0]
         burst.beats.append(beat)
+        self._logged.append(("r", burst))
+        index = len(burst.beats) - 1
+        fetch = handshake_edge(burst.address_cycle) + 1 if index == 0 else burst.fetches[-1] + 1
+        if index >= 4:
+            fetch = max(fetch, handshake_edge(burst.beats[index - 4].cycle) + 1)
+        burst.fetches.append(fetch)
+        if handshake_edge(cycle) < fetch + 3:
+            self._violation(f"R beat {index} of the read at {burst.address:#05x} taken on edge "
+                            f"{handshake_edge(cycle)}, but fetched on edge {fetch} (AR on edge "
+                            f"{handshake_edge(burst.address_cycle)}) and offered from the second edge after it")
         if beat.id != burst.id:
             self._violation(f"RID {beat.id}, the read at {burst.address:#05x} has ARID {burst.id}")
         last = len(burst.beats) == burst.length

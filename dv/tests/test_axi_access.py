@@ -285,6 +285,21 @@ def finish(problems):
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
 
+def timing_problems(record, label):
+    """A register burst with the master always ready and nothing waiting: B two cycles after the last W beat,
+    the first R beat on the fourth edge after the AR handshake and one beat per cycle after it."""
+    if record.write:
+        if record.resp_cycle != record.w_cycles[-1] + 2:
+            return [f"{label}: B {record.resp_cycle - record.w_cycles[-1]} cycles after the last W beat, expected 2"]
+        return []
+    want = [record.address_cycle + 4 + index for index in range(record.length)]
+    seen = [beat.cycle for beat in record.beats]
+    if seen != want:
+        return [f"{label}: R beats {[cycle - record.address_cycle for cycle in seen]} cycles after the AR "
+                f"handshake, expected {[cycle - record.address_cycle for cycle in want]}"]
+    return []
+
+
 # register map and model, without a simulator
 
 def test_axi_map_agrees():
@@ -356,7 +371,9 @@ def test_axi_model_plan():
 @cocotb.test()
 async def test_registers(dut):
     """ID, STATUS, IN_TAKEN and the image after reset; the image under byte strobes and bursts; register
-    bursts with failing beats; exclusive access; BID and RID; every view word against the reset values."""
+    bursts with failing beats; exclusive access; BID and RID; every view word against the reset values. With
+    the master always ready, B comes two cycles after the last W beat and the first R beat four cycles after
+    the AR handshake."""
     bench = InField(dut, 21)
     await bench.start()
     axi, model, rng = bench.axi, bench.model, bench.rng
@@ -408,6 +425,7 @@ async def test_registers(dut):
         want, _ = model.write_burst(address, data, strobes, burst)
         if record.resp != want:
             problems.append(f"image {kind} write at {address:#05x} strobes {strobes}: {record.resp}, model {want}")
+        problems += timing_problems(record, f"image {kind} write {step}")
         image = await axi.read_image()
         if image != model.image:
             problems.append(f"image after {kind} write {step}: {image:#034x}, model {model.image:#034x}")
@@ -419,14 +437,17 @@ async def test_registers(dut):
     seen = list(zip(record.words, record.resps))
     if seen != want:
         problems.append(f"INCR read 0x000 to 0x01C: {seen}, model {want}")
+    problems += timing_problems(record, "INCR read 0x000 to 0x01C")
     record = await axi.read(am.IMAGE + 8, 5, burst=am.FIXED, arid=15)
     if record.words != [model.image_word(2)] * 5 or record.resps != [am.OKAY] * 5:
         problems.append(f"FIXED read of IMAGE 2: {record.words} {record.resps}")
+    problems += timing_problems(record, "FIXED read of IMAGE 2")
 
     # register write bursts: failing beats before the image, and a FIXED UPDATE burst failing in the middle
     data = [rng.getrandbits(32) for _ in range(6)]
     record = await axi.write(am.IN_TAKEN, data, awid=3)
     want, _ = model.write_burst(am.IN_TAKEN, data)
+    problems += timing_problems(record, "INCR write 0x008 to 0x01C")
     image = await axi.read_image()
     if record.resp != want or image != model.image:
         problems.append(f"INCR write 0x008 to 0x01C: {record.resp}, image {image:#x}; model {want}, {model.image:#x}")
@@ -784,38 +805,29 @@ async def assert_rst(bench):
     return bench.cycle
 
 class PortReset:
-    """axi_rst_n pulses on an AxiBench. The port runs on until its synchronized reset clears it on the second
-    rising clk edge after the fall, so its outputs must be low only from that edge, and the monitor's reports
-    of a VALID still high before it are set aside."""
+    """axi_rst_n pulses on an AxiBench, with the port outputs watched from the moment of the fall."""
 
     def __init__(self, axi):
         self.axi = axi
         self.falls = []
 
-    async def pulse(self, cycles=4):
-        """axi_rst_n falls 100 ps after the next rising clk edge and rises on a falling edge at least cycles
-        cycles later. Returns the port outputs (VALID or READY) seen high from the second edge after the fall."""
+    async def pulse(self, cycles=4, offset=100, scramble=None):
+        """axi_rst_n falls offset ps after the next rising clk edge and rises on a falling edge at least cycles
+        cycles later. Returns the port outputs (VALID, READY or RLAST) seen high while it was low."""
         axi = self.axi
-        await axi.assert_axi_reset()
+        await axi.assert_axi_reset(offset, scramble)
         fall = axi.cycle
         self.falls.append(fall)
-        seen = set()
+        await Timer(1, unit="ps")
+        seen = axi.port_outputs_high()
         while axi.cycle < fall + cycles:
             await FallingEdge(axi.clk)
-            if axi.cycle >= fall + 2:
-                seen |= axi.port_outputs_high()
+            seen |= axi.port_outputs_high()
         await axi.release_axi_reset()
         return seen
 
     def check(self):
-        """The bench's protocol check, less a VALID still high in the two cycles that follow a fall."""
-        problems = []
-        for text in self.axi.violations:
-            cycle = int(text.split(":")[0].split()[1])
-            if text.endswith("while axi_rst_n is low") and any(0 <= cycle - fall <= 1 for fall in self.falls):
-                continue
-            problems.append(text)
-        assert not problems, "AXI protocol: " + "; ".join(problems[:8])
+        self.axi.check()
 
 
 async def keep_words(bench, packets):
@@ -874,15 +886,9 @@ async def test_rst_mid_burst(dut):
     axi.stalls(rng, read=0.7)
     record, fall = await rst_during(lambda: axi.read(am.PKT_OUT, 256, arid=3), "PKT_OUT read")
     axi.stalls(rng)
-    before = [b for b in record.beats if b.cycle < fall]
-    after = [b for b in record.beats if b.cycle > fall + 2]
-    want = [(w, am.OKAY) for w in kept] + [(0, am.SLVERR)] * 256
-    if [(b.data, b.resp) for b in before] != want[:len(before)]:
-        problems.append("PKT_OUT beats before rst_n differ from the kept words")
-    if any((b.data, b.resp) != (0, am.SLVERR) for b in after):
-        problems.append("PKT_OUT beats after rst_n fell are not zero with SLVERR")
-    if len(record.beats) != 256 or not record.beats[-1].last:
-        problems.append(f"PKT_OUT burst ended after {len(record.beats)} beats")
+    problems += fr_axi.reset_read_problems(record, kept + [None] * (256 - len(kept)), fall + 1, label="PKT_OUT read")
+    if not record.beats or record.beats[0].cycle >= fall:
+        problems.append("stimulus: rst_n fell before the first PKT_OUT beat")
     await bench.wait_repair_done()
     data, resp = await axi.read_reg(am.STATUS, arid=3)
     if resp != am.OKAY or data != am.IN_DEPTH:
@@ -976,8 +982,8 @@ async def test_first_access_after_rst(dut):
 @cocotb.test()
 async def test_axi_rst(dut):
     """axi_rst_n alone in a long PKT_IN burst and in a long PKT_OUT burst: no response, every VALID and READY
-    low, queued PKT_IN words go on to the head (IN_TAKEN), PKT_OUT keeps its words less the one in flight,
-    and the first accesses after it are answered normally."""
+    low, queued PKT_IN words go on to the head (IN_TAKEN), PKT_OUT keeps its words less those of the beats
+    fetched and not delivered, and the first accesses after it are answered normally."""
     bench = InField(dut, 29)
     await bench.start()
     axi, model, rng = bench.axi, bench.model, bench.rng
@@ -1003,7 +1009,8 @@ async def test_axi_rst(dut):
         problems.append("ID read on ID 2 after axi_rst_n")
     taken = (await axi.in_taken() - base) % 65536
     status = await axi.status()
-    if taken != accepted or status.in_free != am.IN_DEPTH:
+    # the beat in the W register is dropped unless it reached the queue by the second edge
+    if taken not in (accepted - 1, accepted) or status.in_free != am.IN_DEPTH:
         problems.append(f"after axi_rst_n: IN_TAKEN grew {taken}, {accepted} beats taken, IN_FREE {status.in_free}")
     bench.scan.expected += bench.scan.model.feed(words)
     rest = await axi.pkt_in(words[taken:], awid=2)
@@ -1012,7 +1019,7 @@ async def test_axi_rst(dut):
         problems.append(f"resend after axi_rst_n: {rest.resp}")
     model.in_taken = (base + len(words)) % 65536
 
-    # PKT_OUT burst cut by axi_rst_n: held words stay, less at most the one a beat had taken
+    # PKT_OUT burst cut by axi_rst_n: held words stay, less those of the beats fetched and not delivered
     kept = await keep_words(bench, 14)
     axi.stalls(rng, read=0.6)
     task = cocotb.start_soon(axi.read(am.PKT_OUT, len(kept), arid=6))
@@ -1020,15 +1027,17 @@ async def test_axi_rst(dut):
         await axi.cycles(1)
     await axi.cycles(8)
     seen = await resets.pulse()
+    fall = resets.falls[-1]
     record = await task
     axi.stalls(rng)
     delivered = len(record.beats)
+    fewest, most = fr_axi.lost_bounds(record, fall)
     await axi.cycles(16)
     status = await axi.status()
     lost = len(kept) - delivered - status.out_held
-    if seen or not record.lost or record.words != kept[:delivered] or lost not in (0, 1):
+    if seen or not record.lost or record.words != kept[:delivered] or not fewest <= lost <= most:
         problems.append(f"PKT_OUT under axi_rst_n: outputs high {seen}, {delivered} delivered, "
-                        f"{status.out_held} held of {len(kept)}")
+                        f"{status.out_held} held of {len(kept)}, {fewest} to {most} fetched and not delivered")
     else:
         rest = await axi.drain(status.out_held)
         if rest != kept[len(kept) - status.out_held:]:

@@ -1161,9 +1161,9 @@ async def test_keep_start(dut):
 async def test_efficiency(dut):
     """Bus efficiency at the head on the top-level efficiency pattern set, from the pads and from PKT_IN with a
     write beat every cycle, with KEEP and a read every cycle and without KEEP. Each PKT_IN figure counts from
-    the W beat of the first PATTERN header to the beat four words past the last trailer: the PKT_IN queue
-    holds four words, so the head has taken a word by the time the beat four words behind it is accepted.
-    Each must be within one point of the pad figure."""
+    the W beat of the first PATTERN header to the beat five words past the last trailer: the PKT_IN queue
+    holds four words and the W register one more, so the head has taken a word by the time the beat five
+    words behind it is accepted. Each must be within one point of the pad figure."""
     bench = PacketBench(dut, seed=1)
     await bench.start()
     model = bench.model
@@ -1198,7 +1198,7 @@ async def test_efficiency(dut):
             if source:
                 last = last_word - first_word
                 record[label] = bits / (32 * (log[last] - log[0] + 1))
-                record[f"{label} bound"] = bits / (32 * (log[last + IN_DEPTH] - log[0] + 1))
+                record[f"{label} bound"] = bits / (32 * (log[last + IN_DEPTH + 1] - log[0] + 1))
             else:
                 record[label] = bench.efficiency(bits, first_pattern, last_pattern)
         line = (f"seed {seed}: F = {record['frame']}, pads {100 * record['pads']:.2f}, PKT_IN with KEEP "

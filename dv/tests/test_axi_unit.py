@@ -6,7 +6,8 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster
 
 import fr_runner
@@ -45,6 +46,7 @@ FIXED = AxiBurstType.FIXED
 WRAP = AxiBurstType.WRAP
 
 CLK_NS = 2
+CLK_PS = 1000 * CLK_NS
 # a hang fails the test instead of the run
 TIMEOUT_US = 200
 
@@ -71,13 +73,21 @@ class Env:
 
     A sample at the falling edge of cycle k shows the flops of cycle k, and a value driven there is the
     one the next rising edge takes, so both describe cycle k.
+
+    With edge_drive set, the units' outputs change at the rising edge instead, as flops would: a value
+    decided at the falling edge of cycle k is driven from the edge that ends it. Tests that watch for
+    changes between edges need this, so that only the master moves there.
     """
 
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, edge_drive=False):
         self.dut = dut
         self.rng = rng
         self.cycle = 0
         self.hooks = []
+        self.edge_drive = edge_drive
+        self.ready_now = False
+        self.ret_now = 0
+        self.ret_before = 0
 
         # segment views: random read bits, write fields set by updates
         self.read_bits = [rng.getrandbits(bits) & ~mask(wr) for bits, wr in SEG_BITS]
@@ -184,6 +194,10 @@ class Env:
             for effect in [e for e in self.effects if e[0] <= cycle]:
                 self.effects.remove(effect)
                 self.fields[effect[1]] = effect[2]
+
+            if self.edge_drive:
+                await self.drive_at_edge(core_up, in_valid, in_data, out_free)
+                continue
             self.drive_views()
 
             # head of PKT_IN, and its cut
@@ -220,6 +234,46 @@ class Env:
             else:
                 dut.pk_ret_valid.value = 0
                 dut.pk_ret_data.value = self.rng.getrandbits(32)
+
+    async def drive_at_edge(self, core_up, in_valid, in_data, out_free):
+        """The head, the tail and the views as flops: take with the ready of this cycle, drive the next."""
+        dut = self.dut
+        if self.ready_now and in_valid and core_up:
+            self.head_words.append(in_data)
+        ready = core_up and self.rng.random() < self.ready_prob
+
+        # pk_out_free can lag the words written by a cycle, so the last two sent are counted as well
+        send = bool(core_up and self.ret_words and self.rng.random() < self.ret_prob)
+        if send and self.ret_keep and out_free <= self.ret_now + self.ret_before:
+            send = False
+        word = self.rng.getrandbits(32)
+        if send:
+            word = self.ret_words.popleft()
+            if self.ret_keep:
+                self.kept.append(word)
+        cut_now = self.cut_now
+        self.cuts += int(cut_now)
+        self.cut_now = False
+        tap = self.tap_now if core_up else None
+        self.tap_now = None
+
+        await RisingEdge(dut.clk)
+        self.drive_views()
+        dut.pk_in_ready.value = int(ready)
+        self.ready_now = ready
+        dut.pk_keep.value = int(self.ret_keep)
+        dut.pk_ret_valid.value = int(send)
+        dut.pk_ret_data.value = word
+        self.ret_before, self.ret_now = self.ret_now, int(send)
+        dut.pk_cut.value = int(cut_now)
+        if tap is not None:
+            seg, data = tap
+            self.tap_data = data
+            dut.tap_wr_data.value = data
+            dut.tap_wr_valid.value = 1 << seg
+            self.tap_arrivals.append((self.cycle, seg, data & mask(SEG_BITS[seg][1])))
+        else:
+            dut.tap_wr_valid.value = 0
 
     async def cycles(self, count):
         for _ in range(count):
@@ -281,14 +335,20 @@ class Port:
         assert resp == expect, f"UPDATE {seg}: response {resp}"
 
 
-async def start(dut, seed=1):
+async def start(dut, seed=1, raw=False):
+    """Reset and start the units around the port. With raw set, the port is driven by a RawMaster, which
+    is returned in place of the cocotbext-axi master, and the units drive their outputs at clock edges."""
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     dut.rst_n.value = 0
     dut.axi_rst_n.value = 0
     dut.axi_en.value = 1
-    env = Env(dut, rng)
-    port = Port(dut, env)
+    env = Env(dut, rng, edge_drive=raw)
+    if raw:
+        port = RawMaster(dut, env, random.Random(seed + 1000))
+        cocotb.start_soon(port.run())
+    else:
+        port = Port(dut, env)
     cocotb.start_soon(env.run())
     await env.cycles(4)
     dut.rst_n.value = 1
@@ -569,14 +629,15 @@ async def test_tap_merge(dut):
     assert pulses[2][2] == value & mask(SEG_BITS[1][1])
     assert pulses[1][0] == pulses[0][0] + UPD_GAP and pulses[2][0] == pulses[1][0] + UPD_GAP
 
-    # A TAP update arriving in the cycle the UPDATE becomes ready goes first.
+    # A TAP update arriving in the cycle the UPDATE becomes ready goes first. The UPDATE beat sits in the
+    # W register for the cycle after its handshake and reaches the UPDATE logic on the edge after that.
     count = len(env.pulses)
     w_count = len(env.w_beats)
     tap_data = rng.getrandbits(114)
 
     def tap_on_ready(e):
         if len(e.w_beats) > w_count:
-            if e.cycle == e.w_beats[w_count][0] + 1:
+            if e.cycle == e.w_beats[w_count][0] + 2:
                 e.tap_now = (5, tap_data)
                 return True
         return False
@@ -670,9 +731,11 @@ async def test_pkt_in_flow(dut):
     assert await port.write(PKT_IN, words) == OKAY
     stream += words
     assert await port.status() & 0xFF == IN_DEPTH - 3
+    beats = len(env.w_beats)
     write = cocotb.start_soon(port.write(PKT_IN, [rng.getrandbits(32) for _ in range(6)]))
     await env.cycles(30)
     assert not write.done(), "WREADY must stay low while PKT_IN is full"
+    assert len(env.w_beats) - beats == 2, "one beat fills PKT_IN and one more waits in the W register"
     assert await port.status() & 0xFF == 0
     env.ready_prob = 1.0
     assert await write == OKAY
@@ -997,9 +1060,11 @@ async def test_core_reset(dut):
     okay = [b for b in beats if b[1] == OKAY]
     assert okay and len(okay) < 64
     assert beats[len(okay):] == [(0, SLVERR)] * (64 - len(okay))
-    # a beat of the cycles before the port sees rst_n can read any mix of the old word and the reset zero
+    # beats fetched before the first edge after the fall keep their word; at most four wait unread then
+    assert all(d == 1 for d, _ in okay), f"a beat fetched before rst_n fell lost its word: {okay}"
     cycles = [b[0] for b in env.r_beats if b[1] == 5][-64:]
-    assert all(d == 1 or (d == 0 and cycle >= fall) for (d, _), cycle in zip(okay, cycles))
+    late = sum(1 for cycle in cycles[:len(okay)] if cycle >= fall)
+    assert late <= 4, f"{late} OKAY beats delivered after rst_n fell, at most four were fetched"
     assert [d for d, _ in await port.read(IMAGE, 4)] == [0, 0, 0, 0], "no beat after the reset is written"
     expect_beats(await port.read(ID, 1, arid=5), [(IDCODE, OKAY)], "next read on the same ID")
 
@@ -1075,25 +1140,28 @@ async def test_port_reset(dut):
     words = [rng.getrandbits(32) for _ in range(30)]
     port.master.init_write(PKT_IN, words_to_bytes(words))
     await env.cycles(15)
-    assert len(env.w_beats) == IN_DEPTH
+    assert len(env.w_beats) == IN_DEPTH + 1, "PKT_IN full and one beat in the W register"
     await port_reset()
     env.ready_prob = 1.0
     await env.cycles(10)
     assert env.head_words == words[:IN_DEPTH]
     assert await port.read_word(IN_TAKEN) == IN_DEPTH
 
-    # PKT_OUT words stay, less at most the one a read beat had fetched
+    # PKT_OUT words stay, less the four that a stalled six-beat read had fetched
+    depth = int(dut.pk_out_free.value)
     words = [rng.getrandbits(32) for _ in range(10)]
     env.ret_words.extend(words)
     await env.wait_for(lambda: not env.ret_words)
     set_r_stalls(port, iter(lambda: True, None))
-    port.master.init_read(PKT_OUT, 4)
+    port.master.init_read(PKT_OUT, 24)
     await env.cycles(8)
     assert int(dut.axi_rvalid.value) == 1
+    assert int(dut.pk_out_free.value) == depth - len(words) + 4, "four beats fetched ahead"
     await port_reset()
     set_r_stalls(port, None)
+    assert (await port.status() >> 8) & 0x1FF == len(words) - 4
     beats = await port.read(PKT_OUT, 10)
-    assert [d for d, r in beats if r == OKAY] in (words, words[1:])
+    expect_beats(beats, [(w, OKAY) for w in words[4:]] + [(0, SLVERR)] * 4, "PKT_OUT after axi_rst_n")
 
     # an UPDATE whose pulse waits is dropped
     count = len(env.pulses)
@@ -1132,8 +1200,8 @@ async def test_port_reset(dut):
         write = cocotb.start_soon(port.write(IMAGE + 4, [0xA5A5_0000 + step], awid=3))
         expect_beats(await read, [(IDCODE, OKAY)], f"read offered as axi_rst_n rises ({step})")
         assert await write == OKAY, f"write offered as axi_rst_n rises ({step})"
-        # a burst with no UPDATE beat is answered in the cycle after its last beat
-        assert env.b_beats[-1][0] == env.w_beats[-1][0] + 1, \
+        # a burst with no UPDATE beat is answered on the edge that passes its last beat on
+        assert env.b_beats[-1][0] == env.w_beats[-1][0] + 2, \
             f"B at cycle {env.b_beats[-1][0]} after the last W beat at {env.w_beats[-1][0]} ({step})"
         assert int(dut.axi_rlast.value) == 0 or int(dut.axi_rvalid.value) == 1, "RLAST high with RVALID low"
         assert await port.read_word(IMAGE + 4) == 0xA5A5_0000 + step
@@ -1170,6 +1238,663 @@ async def test_reset_held_low(dut):
     expect_beats(await port.read(IMAGE, 4), [(0, OKAY)] * 4, "image after rst_n held low")
 
 
+# offsets after a rising edge, in ps, at which the raw master changes its outputs
+OFFSETS_PS = (1, 40, 250, 500, 999, 1000, 1001, 1500, 1900, 1998)
+
+MASTER_OUTPUTS = {
+    "aw": ("awid", "awaddr", "awlen", "awsize", "awburst", "awvalid"),
+    "w": ("wdata", "wstrb", "wlast", "wvalid"),
+    "b": ("bready",),
+    "ar": ("arid", "araddr", "arlen", "arsize", "arburst", "arvalid"),
+    "r": ("rready",),
+}
+PORT_HANDSHAKE_OUTPUTS = ("awready", "wready", "bvalid", "arready", "rvalid", "rlast")
+
+
+def value_of(handle):
+    try:
+        return int(handle.value)
+    except ValueError:
+        return -1
+
+
+class Burst:
+    def __init__(self, write, address, count, burst, ident, words=None, strobes=None):
+        self.write = write
+        self.address = address
+        self.count = count
+        self.burst = burst
+        self.ident = ident
+        self.words = words
+        self.strobes = strobes
+        self.stage = "aw" if write else "ar"
+        self.address_edge = None
+        self.beats = []
+        self.resp = None
+        self.done = False
+        self.aborted = False
+
+
+class RawMaster:
+    """An AXI master that moves its outputs between clock edges.
+
+    Each cycle it plans, per channel, the values the next rising edge takes and may show other values
+    earlier in the cycle (glitches). One picosecond before the edge it reads every handshake signal, so
+    its records hold exactly what the port saw at each edge. events[n] holds (offset, action) pairs run
+    in the cycle that starts at rising edge n.
+    """
+
+    def __init__(self, dut, env, rng):
+        self.dut = dut
+        self.env = env
+        self.rng = rng
+        self.edge = 0
+        self.edge_times = []
+        self.events = {}
+        self.edge_hooks = []
+        self.glitch = True
+        self.wvalid_prob = 0.8
+        self.bready_prob = 0.7
+        self.rready_prob = 0.85
+        self.writes = deque()
+        self.reads = deque()
+        self.write_now = None
+        self.read_now = None
+        self.w_next = 0
+        self.w_holding = False
+        self.w_offer = False
+        self.port_down = False
+        self.fall_edge = None
+        self.junk_while_down = False
+        self.violations = []
+        for name in sum(MASTER_OUTPUTS.values(), ()):
+            getattr(dut, f"axi_{name}").setimmediatevalue(0)
+
+    # bursts
+
+    def start_write(self, address, words, strobes=None, burst=INCR, ident=0):
+        strobes = strobes or [0xF] * len(words)
+        item = Burst(True, address, len(words), burst, ident, list(words), list(strobes))
+        self.writes.append(item)
+        return item
+
+    def start_read(self, address, count, burst=INCR, ident=0):
+        item = Burst(False, address, count, burst, ident)
+        self.reads.append(item)
+        return item
+
+    async def finish(self, item, limit=3000):
+        for _ in range(limit):
+            if item.done:
+                return item
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{'write' if item.write else 'read'} at {item.address:#05x} hung")
+
+    async def write(self, address, words, strobes=None, burst=INCR, ident=0):
+        item = await self.finish(self.start_write(address, words, strobes, burst, ident))
+        return item.resp
+
+    async def read(self, address, count, burst=INCR, ident=0):
+        item = await self.finish(self.start_read(address, count, burst, ident))
+        return [(data, resp) for _, _, data, resp, _ in item.beats]
+
+    async def read_word(self, address):
+        ((data, resp),) = await self.read(address, 1)
+        assert resp == OKAY, f"read {address:#05x}: SLVERR"
+        return data
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def until(self, condition, limit=3000):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError("timed out")
+
+    def at(self, edge, offset, action):
+        assert edge >= self.edge, "an event in the past"
+        self.events.setdefault(edge, []).append((offset, action))
+
+    def soon(self, offset, action):
+        """Run action at offset into the next cycle that the master plans."""
+        self.edge_hooks.append(lambda master: master.at(master.edge, offset, action) or True)
+
+    # resets driven between edges
+
+    def port_fall(self):
+        """axi_rst_n falls, and the master drops its VALIDs and READYs at the same instant."""
+        self.dut.axi_rst_n.value = 0
+        self.port_down = True
+        self.fall_edge = self.edge
+        self.drive_idle()
+        for item in [self.write_now, self.read_now] + list(self.writes) + list(self.reads):
+            if item is not None:
+                item.aborted = True
+                item.done = True
+        self.writes.clear()
+        self.reads.clear()
+        self.write_now = None
+        self.read_now = None
+        self.w_holding = False
+        self.w_offer = False
+
+    def port_rise(self):
+        self.dut.axi_rst_n.value = 1
+        self.port_down = False
+        self.junk_while_down = False
+        self.drive_idle()
+
+    def drive_idle(self):
+        for channel in ("aw", "w", "ar"):
+            getattr(self.dut, f"axi_{MASTER_OUTPUTS[channel][-1]}").value = 0
+        self.dut.axi_bready.value = 0
+        self.dut.axi_rready.value = 0
+
+    def check_port_quiet(self, when):
+        high = [n for n in PORT_HANDSHAKE_OUTPUTS if value_of(getattr(self.dut, f"axi_{n}")) != 0]
+        if high:
+            self.violations.append(f"{', '.join(high)} not low {when} (edge {self.edge})")
+
+    # the cycle loop
+
+    def drive(self, values):
+        for name, value in values.items():
+            getattr(self.dut, f"axi_{name}").value = value
+
+    def junk(self, channel):
+        return {name: self.rng.getrandbits(len(getattr(self.dut, f"axi_{name}"))) for name in MASTER_OUTPUTS[channel]}
+
+    def plan_channel(self, channel, final, plan):
+        if not self.glitch:
+            plan.append((1, self.guarded(final)))
+            return
+        offsets = sorted(self.rng.sample(OFFSETS_PS, self.rng.randint(1, 3)))
+        for offset in offsets[:-1]:
+            plan.append((offset, self.guarded(self.junk(channel))))
+        plan.append((offsets[-1], self.guarded(final)))
+
+    def guarded(self, values):
+        # a reset in mid-cycle cancels what the master planned for the rest of it
+        return lambda: None if self.port_down else self.drive(values)
+
+    def plan_cycle(self):
+        plan = []
+        if self.port_down:
+            if self.junk_while_down:
+                for channel in MASTER_OUTPUTS:
+                    values = self.junk(channel)
+                    values[MASTER_OUTPUTS[channel][-1]] = 1
+                    offset = self.rng.choice(OFFSETS_PS)
+                    plan.append((offset, lambda v=values: self.drive(v) if self.port_down else None))
+            return plan
+
+        if self.write_now is None and self.writes:
+            self.write_now = self.writes.popleft()
+            self.w_next = 0
+            self.w_holding = False
+        if self.read_now is None and self.reads:
+            self.read_now = self.reads.popleft()
+
+        for channel, item in (("aw", self.write_now), ("ar", self.read_now)):
+            if item is not None and item.stage == channel:
+                final = {f"{channel}id": item.ident, f"{channel}addr": item.address, f"{channel}len": item.count - 1,
+                         f"{channel}size": 2, f"{channel}burst": int(item.burst), f"{channel}valid": 1}
+            else:
+                final = self.junk(channel)
+                final[f"{channel}valid"] = 0
+            self.plan_channel(channel, final, plan)
+
+        item = self.write_now
+        self.w_offer = False
+        if item is not None and item.stage == "w" and (self.w_holding or self.rng.random() < self.wvalid_prob):
+            k = self.w_next
+            final = {"wdata": item.words[k], "wstrb": item.strobes[k], "wlast": int(k == item.count - 1), "wvalid": 1}
+            self.w_offer = True
+        else:
+            final = self.junk("w")
+            final["wvalid"] = 0
+        self.plan_channel("w", final, plan)
+        self.plan_channel("b", {"bready": int(self.rng.random() < self.bready_prob)}, plan)
+        self.plan_channel("r", {"rready": int(self.rng.random() < self.rready_prob)}, plan)
+        return plan
+
+    def sample(self):
+        dut = self.dut
+        seen = {name: value_of(getattr(dut, f"axi_{name}")) for name in
+                sum(MASTER_OUTPUTS.values(), ()) + PORT_HANDSHAKE_OUTPUTS + ("bid", "bresp", "rid", "rdata", "rresp")}
+        seen["axi_rst_n"] = value_of(dut.axi_rst_n)
+        if seen["axi_rst_n"] != 1:
+            self.check_port_quiet("while axi_rst_n is low")
+        if seen["rlast"] == 1 and seen["rvalid"] != 1:
+            self.violations.append(f"RLAST high with RVALID low (edge {self.edge})")
+        return seen
+
+    def complete(self, seen):
+        """The handshakes of the edge that just passed."""
+        edge = self.edge
+        if seen["axi_rst_n"] != 1:
+            if any(seen[f"{c}valid"] == 1 and seen[f"{c}ready"] == 1 for c in ("aw", "w", "ar")) or \
+                    (seen["bvalid"] == 1 and seen["bready"] == 1) or (seen["rvalid"] == 1 and seen["rready"] == 1):
+                self.violations.append(f"handshake with axi_rst_n low at edge {edge}")
+            return
+
+        item = self.write_now
+        if seen["awvalid"] == 1 and seen["awready"] == 1:
+            assert item is not None and item.stage == "aw"
+            item.stage = "w"
+            item.address_edge = edge
+        if seen["wvalid"] == 1 and seen["wready"] == 1:
+            assert item is not None and item.stage == "w" and self.w_offer
+            k = self.w_next
+            item.beats.append((edge, seen["wdata"], seen["wstrb"], seen["wlast"]))
+            assert (seen["wdata"], seen["wstrb"]) == (item.words[k], item.strobes[k])
+            self.w_next += 1
+            self.w_holding = False
+            if self.w_next == item.count:
+                item.stage = "b"
+        else:
+            self.w_holding = self.w_offer
+        if seen["bvalid"] == 1 and seen["bready"] == 1:
+            if item is None or item.stage != "b":
+                self.violations.append(f"B beat with no write waiting for it at edge {edge}")
+            else:
+                if seen["bid"] != item.ident:
+                    self.violations.append(f"BID {seen['bid']} for AWID {item.ident}")
+                item.resp = seen["bresp"]
+                item.response_edge = edge
+                item.done = True
+                self.write_now = None
+
+        item = self.read_now
+        if seen["arvalid"] == 1 and seen["arready"] == 1:
+            assert item is not None and item.stage == "ar"
+            item.stage = "r"
+            item.address_edge = edge
+        if seen["rvalid"] == 1 and seen["rready"] == 1:
+            if item is None or item.stage != "r":
+                self.violations.append(f"R beat with no read waiting for it at edge {edge}")
+            else:
+                if seen["rid"] != item.ident:
+                    self.violations.append(f"RID {seen['rid']} for ARID {item.ident}")
+                item.beats.append((edge, seen["rid"], seen["rdata"], seen["rresp"], seen["rlast"]))
+                if seen["rlast"] == 1 or len(item.beats) == item.count:
+                    if seen["rlast"] != 1 or len(item.beats) != item.count:
+                        self.violations.append(f"RLAST on beat {len(item.beats)} of {item.count}")
+                    item.done = True
+                    self.read_now = None
+
+    async def run(self):
+        seen = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.edge += 1
+            self.edge_times.append(round(get_sim_time("ps")))
+            if seen is not None:
+                self.complete(seen)
+            for hook in list(self.edge_hooks):
+                if hook(self):
+                    self.edge_hooks.remove(hook)
+            plan = self.plan_cycle() + self.events.pop(self.edge, [])
+            plan.sort(key=lambda step: step[0])
+            elapsed = 0
+            for offset, action in plan:
+                if offset > elapsed:
+                    await Timer(offset - elapsed, unit="ps")
+                    elapsed = offset
+                action()
+            await Timer(CLK_PS - 1 - elapsed, unit="ps")
+            seen = self.sample()
+
+
+# strobes and words that the port hands to the units behind it
+UNIT_STROBES = ("u_in.store", "u_in.push", "u_in.push_data", "u_in.flush", "u_out.pop", "u_upd.image_we",
+                "u_upd.image_wdata", "u_upd.upd_req", "u_upd.upd_seg")
+
+
+class EdgeWatch:
+    """Notes every rising clock edge and every change of the strobes behind the port."""
+
+    def __init__(self, dut, names=UNIT_STROBES):
+        self.dut = dut
+        self.edges = set()
+        self.changes = []
+        self.missing = []
+        cocotb.start_soon(self.watch_clock())
+        for name in names:
+            handle = dut
+            try:
+                for part in name.split("."):
+                    handle = getattr(handle, part)
+            except AttributeError:
+                self.missing.append(name)
+                continue
+            cocotb.start_soon(self.watch(name, handle))
+
+    async def watch_clock(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.edges.add(round(get_sim_time("ps")))
+
+    async def watch(self, name, handle):
+        while True:
+            await handle.value_change
+            self.changes.append((round(get_sim_time("ps")), name))
+
+    def between_edges(self):
+        return [(time, name) for time, name in self.changes if time not in self.edges]
+
+    def check(self):
+        assert not self.missing, f"unit strobes not found in the design: {', '.join(self.missing)}"
+        assert self.changes, "no strobe changed at all"
+        bad = self.between_edges()
+        counts = {}
+        for _, name in bad:
+            counts[name] = counts.get(name, 0) + 1
+        assert not bad, (f"strobe changes between clock edges {counts}, first "
+                         + ", ".join(f"{name} at {time} ps (phase {time % CLK_PS} ps)" for time, name in bad[:4]))
+
+
+def apply_image_beats(image, item):
+    """The image after the handshaken beats of a write burst."""
+    for index, (_, data, strobe, _) in enumerate(item.beats):
+        word = (item.address - IMAGE) // 4 + (index if item.burst == INCR else 0)
+        for lane in range(4):
+            if strobe >> lane & 1:
+                image[word] = image[word] & ~(0xFF << 8 * lane) | data & 0xFF << 8 * lane
+
+
+async def drain_pkt_out(port):
+    words = []
+    for _ in range(40):
+        beats = await port.read(PKT_OUT, 8)
+        words += [d for d, r in beats if r == OKAY]
+        assert all(d == 0 for d, r in beats if r == SLVERR)
+        if beats[-1][1] == SLVERR:
+            return words
+    raise AssertionError("PKT_OUT never ran empty")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_port_timing(dut):
+    """B on the edge that passes the last beat on, RVALID from the third edge after AR, one beat per
+    cycle, and four PKT_OUT words fetched ahead while R stalls."""
+    env, port, rng = await start(dut, seed=15)
+    depth = int(dut.pk_out_free.value)
+
+    # write bursts with nothing waiting: one W beat per cycle, B one edge after the last
+    await source_to_axi(env)
+    for address, count, burst in ((IMAGE, 1, INCR), (IMAGE, 4, INCR), (IMAGE + 8, 6, FIXED), (PKT_IN, 8, INCR),
+                                  (PKT_IN + 0x40, 3, FIXED)):
+        first_w, first_b = len(env.w_beats), len(env.b_beats)
+        assert await port.write(address, [rng.getrandbits(32) for _ in range(count)], burst=burst) == OKAY
+        cycles = [b[0] for b in env.w_beats[first_w:]]
+        assert cycles == list(range(cycles[0], cycles[0] + count)), f"W beats at {cycles}"
+        b_cycle = env.b_beats[first_b][0]
+        assert b_cycle == cycles[-1] + 2, f"{address:#05x}: B at {b_cycle}, last W beat at {cycles[-1]}"
+
+    # read bursts: first beat on the third edge after AR, then one per cycle, RLAST on the last
+    env.ret_words.extend(rng.getrandbits(32) for _ in range(14))
+    await env.wait_for(lambda: not env.ret_words)
+    await env.cycles(3)
+    for address, count, burst in ((ID, 1, INCR), (view_address(3, 0), 8, INCR), (IMAGE, 4, FIXED),
+                                  (PKT_OUT, 2, INCR)):
+        first_ar, first_r = len(env.ar_cycles), len(env.r_beats)
+        await port.read(address, count, burst=burst)
+        ar_cycle = env.ar_cycles[first_ar]
+        beats = env.r_beats[first_r:]
+        assert [b[0] for b in beats] == list(range(ar_cycle + 4, ar_cycle + 4 + count)), \
+            f"{address:#05x}: AR at {ar_cycle}, R at {[b[0] for b in beats]}"
+        assert [b[4] for b in beats] == [0] * (count - 1) + [1]
+
+    # stalled PKT_OUT reads take their words ahead, two of a two-beat burst and four of a longer one
+    held = len(env.kept) - 2
+    assert int(dut.pk_out_free.value) == depth - held
+    for count, fetched in ((2, 2), (8, 4)):
+        set_r_stalls(port, iter(lambda: True, None))
+        first = len(env.r_beats)
+        read = cocotb.start_soon(port.read(PKT_OUT, count))
+        await env.cycles(12)
+        assert len(env.r_beats) == first and int(dut.axi_rvalid.value) == 1
+        assert int(dut.pk_out_free.value) == depth - held + fetched, f"{count}-beat read: words taken ahead"
+        set_r_stalls(port, None)
+        beats = await read
+        expect_beats(beats, [(w, OKAY) for w in env.kept[len(env.kept) - held:][:count]], "stalled PKT_OUT read")
+        cycles = [b[0] for b in env.r_beats[first:]]
+        assert cycles == list(range(cycles[0], cycles[0] + count)), f"R beats at {cycles}"
+        held -= count
+    assert (await port.status() >> 8) & 0x1FF == held == 2
+
+
+async def start_raw(dut, seed):
+    env, port, rng = await start(dut, seed=seed, raw=True)
+    watch = EdgeWatch(dut)
+    env.ret_keep = True
+    return env, port, rng, watch
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_inputs_between_edges(dut):
+    """Master inputs that move between clock edges, also as axi_rst_n falls: the strobes behind the port
+    change only at edges, PKT_IN takes each beat whole or not at all, and PKT_OUT loses at most the
+    words of fetched beats."""
+    env, port, rng, watch = await start_raw(dut, seed=16)
+    depth = int(dut.pk_out_free.value)
+    image = [0] * 4
+    stream = []
+    read_from = 0
+
+    env.flags["source"] = 1
+    env.flags["keep"] = 1
+    await port.cycles(4)
+
+    # glitching traffic on every channel, PKT_OUT read while returned words stream in
+    env.ret_prob = 0.6
+    env.ready_prob = 0.7
+    env.ret_words.extend(rng.getrandbits(32) for _ in range(300))
+    await port.until(lambda: len(env.kept) >= depth - 4)
+
+    async def reader():
+        words = []
+        for _ in range(6):
+            item = await port.finish(port.start_read(PKT_OUT + 4 * rng.randrange(64), 24, ident=2))
+            assert not item.aborted
+            assert all(d == 0 for _, _, d, r, _ in item.beats if r == SLVERR)
+            words += [d for _, _, d, r, _ in item.beats if r == OKAY]
+        return words
+
+    reading = cocotb.start_soon(reader())
+    for round_index in range(2):
+        words = [rng.getrandbits(32) for _ in range(40)]
+        assert await port.write(PKT_IN + 4 * rng.randrange(200), words, ident=1) == OKAY
+        stream += words
+        for count, burst in ((4, INCR), (3, FIXED)):
+            address = IMAGE + (0 if burst == INCR else 4 * rng.randrange(4))
+            item = await port.finish(port.start_write(address, [rng.getrandbits(32) for _ in range(count)],
+                                                      [rng.randrange(16) for _ in range(count)], burst, ident=3))
+            assert item.resp == OKAY
+            apply_image_beats(image, item)
+        seg = rng.randrange(NUM_SEGS)
+        pulses = len(env.pulses)
+        assert await port.write(UPDATE, [seg], ident=4) == OKAY
+        value = sum(w << 32 * i for i, w in enumerate(image))
+        assert [p[1:] for p in env.pulses[pulses:]] == [(seg, value & mask(SEG_BITS[seg][1]))]
+        words = [rng.getrandbits(32) for _ in range(20)]
+        assert await port.write(PKT_IN + 4 * rng.randrange(256), words, burst=FIXED, ident=1) == OKAY
+        stream += words
+    read_words = await reading
+    env.ret_prob = 0.0
+    await port.cycles(4)
+    read_words += await drain_pkt_out(port)
+    assert read_words == env.kept, "PKT_OUT words lost, reordered or taken twice"
+    read_from = len(env.kept)
+    env.ready_prob = 1.0
+    await port.until(lambda: len(env.head_words) == len(stream))
+    assert env.head_words == stream, "PKT_IN words changed between edges reached the head"
+    assert [d for d, _ in await port.read(IMAGE, 4)] == image
+    watch.check()
+
+    # axi_rst_n falls between edges during a PKT_IN burst and a PKT_OUT INCR read; a fall at an edge
+    # may take or drop the beat of that edge, whole
+    for offset, kind, ready in ((1, "pkt_in", 1.0), (500, "pkt_in", 0.5), (1000, "image", 1.0),
+                                (1500, "pkt_in", 1.0), (1998, "pkt_in", 0.4), (999, "image", 0.4),
+                                (0, "pkt_in", 1.0), (0, "image", 1.0), (250, "pkt_in", 0.0)):
+        case = f"fall at {offset} ps with a {kind} burst, head ready {ready}"
+        env.ready_prob = ready
+        env.ret_prob = 1.0
+        env.ret_words.extend(rng.getrandbits(32) for _ in range(60))
+        await port.until(lambda: len(env.kept) - read_from >= depth - 2)
+        if kind == "pkt_in":
+            write = port.start_write(PKT_IN, [rng.getrandbits(32) for _ in range(64)], ident=5)
+        else:
+            write = port.start_write(IMAGE, [rng.getrandbits(32) for _ in range(16)], burst=FIXED, ident=5)
+        read = port.start_read(PKT_OUT, 64, ident=6)
+        # with the head stalled, four beats fill PKT_IN and the fifth waits in the W register
+        least = IN_DEPTH + 1 if ready == 0.0 else 6
+        await port.until(lambda: len(write.beats) >= least and len(read.beats) >= 6 or write.done or read.done)
+        assert not write.done and not read.done, case
+
+        def fall():
+            port.port_fall()
+            env.ret_prob = 0.0
+
+        port.soon(offset, fall)
+        if 0 < offset < CLK_PS - 2:
+            port.soon(offset + 1, lambda: port.check_port_quiet("just after axi_rst_n fell"))
+        await port.until(lambda: port.port_down)
+        port.junk_while_down = True
+        await port.cycles(3)
+        port.soon(rng.choice(OFFSETS_PS), port.port_rise)
+        await port.cycles(10)
+
+        # PKT_IN and the image: every handshaken beat whole, the last one at an edge fall maybe not at all
+        beats = [data for _, data, _, _ in write.beats]
+        assert write.aborted and all(edge <= port.fall_edge for edge, _, _, _ in write.beats), case
+        if kind == "pkt_in":
+            env.ready_prob = 1.0
+            await port.cycles(12)
+            taken = env.head_words[len(stream):]
+            allowed = [beats]
+            if ready == 0.0:
+                allowed = [beats[:-1]]
+            elif offset == 0 or ready < 1.0:
+                allowed.append(beats[:-1])
+            assert taken in allowed, f"{case}: {len(beats)} beats handshaken, head took {len(taken)}"
+            stream += taken
+            assert env.head_words == stream
+        else:
+            before = list(image)
+            apply_image_beats(image, write)
+            got = [d for d, _ in await port.read(IMAGE, 4)]
+            if offset == 0 and got != image:
+                write.beats.pop()
+                image = list(before)
+                apply_image_beats(image, write)
+            assert got == image, f"{case}: image {[hex(w) for w in got]}, expected {[hex(w) for w in image]}"
+
+        # PKT_OUT: the words delivered, then the fetched ones lost, then the rest in order
+        delivered = [d for _, _, d, r, _ in read.beats]
+        assert all(r == OKAY for _, _, _, r, _ in read.beats), case
+        assert delivered == env.kept[read_from:read_from + len(delivered)], case
+        read_from += len(delivered)
+        held = len(env.kept) - read_from
+        status = await port.read_word(STATUS)
+        lost = held - (status >> 8 & 0x1FF)
+        if offset:
+            assert lost == min(4, read.count - len(delivered)), f"{case}: {lost} PKT_OUT words lost"
+        else:
+            assert 0 <= lost <= 4, f"{case}: {lost} PKT_OUT words lost"
+        assert int(dut.pk_out_free.value) == depth - (held - lost)
+        read_from += lost
+        assert await drain_pkt_out(port) == env.kept[read_from:], f"{case}: PKT_OUT words after the reset"
+        read_from = len(env.kept)
+
+        # the queues agree with their counts, and the port works again
+        assert await port.read_word(IN_TAKEN) == len(env.head_words) % 65536, case
+        assert (await port.read_word(STATUS)) & 0xFF == IN_DEPTH, case
+        words = [rng.getrandbits(32) for _ in range(5)]
+        assert await port.write(PKT_IN, words, ident=5) == OKAY, case
+        stream += words
+        await port.until(lambda: len(env.head_words) == len(stream))
+        assert env.head_words == stream, case
+        assert not port.violations, f"{case}: {port.violations[:4]}"
+
+    watch.check()
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_core_reset_fetch(dut):
+    """rst_n falls between edges next to the edge that fetches a read beat: beats fetched before the first
+    edge after the fall keep their whole word with OKAY, the rest read zero with SLVERR."""
+    env, port, rng, watch = await start_raw(dut, seed=17)
+    port.glitch = False
+    port.rready_prob = 1.0
+    port.bready_prob = 1.0
+    port.wvalid_prob = 1.0
+    view_seg = 3
+
+    def core_fall():
+        dut.rst_n.value = 0
+        env.reset_units()
+        env.flags.update(source=0, keep=0, lbist_busy=0)
+        env.drive_views()
+
+    cases = []
+    for target, beats in (("view", [1, 2, 3, 5]), ("image", [1, 2])):
+        for side, offset in (("before", 1900), ("before", 1000), ("before", 250), ("before", 5),
+                             ("after", 5), ("after", 1000), ("after", 1995)):
+            cases.append((target, side, offset, rng.choice(beats)))
+    for target, side, offset, beat in cases:
+        case = f"{target} read, rst_n {offset} ps {side} the fetch edge of beat {beat}"
+        image = [rng.getrandbits(32) | 1 << 31 for _ in range(4)]
+        assert await port.write(IMAGE, image) == OKAY
+        env.fields[view_seg] = rng.getrandbits(SEG_BITS[view_seg][1]) | 1 | 1 << 40
+        await port.cycles(6)
+        if target == "view":
+            old = [env.view(view_seg) & mask(32)] * 8
+            read = port.start_read(view_address(view_seg, 0), 8, burst=FIXED, ident=1)
+        else:
+            old = image + [0] * 4
+            read = port.start_read(IMAGE, 4, ident=1)
+        count = read.count
+
+        # the first beat is fetched on the edge after the AR handshake, and one more on each edge after
+        def schedule(master, read=read):
+            if read.address_edge is None:
+                return False
+            fetch_edge = read.address_edge + 1 + beat
+            if side == "before":
+                master.at(fetch_edge - 1, CLK_PS - offset, core_fall)
+            else:
+                master.at(fetch_edge, offset, core_fall)
+            return True
+
+        port.edge_hooks.append(schedule)
+        await port.finish(read)
+        await port.cycles(3)
+        port.soon(rng.choice(OFFSETS_PS), lambda: setattr(dut.rst_n, "value", 1))
+        await port.cycles(12)
+
+        got = [(d, r) for _, _, d, r, _ in read.beats]
+        whole = beat if side == "before" else beat + 1
+        expected = [(old[k], OKAY) for k in range(whole)] + [(0, SLVERR)] * (count - whole)
+        if side == "before" and offset < 100:
+            # a fall just before an edge may put that edge's fetch on either side, whole
+            alternative = [(old[k], OKAY) for k in range(whole + 1)] + [(0, SLVERR)] * (count - whole - 1)
+            assert got in (expected, alternative), f"{case}: {[(hex(d), r) for d, r in got]}"
+        else:
+            assert got == expected, f"{case}: got {[(hex(d), r) for d, r in got]}, expected {[(hex(d), r) for d, r in expected]}"
+
+        # the port works again after the release
+        assert await port.read_word(ID) == IDCODE, case
+        assert [d for d, _ in await port.read(IMAGE, 4)] == [0] * 4, case
+        assert not port.violations, f"{case}: {port.violations[:4]}"
+
+    watch.check()
+
+
 def test_axi_unit():
     build_dir = fr_runner.build("axi_unit", "fr_axi", tb_models=False)
     fr_runner.run_checked(build_dir, "fr_axi", "test_axi_unit", seed=21)
@@ -1179,3 +1904,337 @@ def test_axi_unit_small_out():
     """A PKT_OUT of 5 words, whose pointers wrap at a depth that is no power of two."""
     build_dir = fr_runner.build("axi_unit_ret5", "fr_axi", tb_models=False, parameters={"RET_DEPTH": 5})
     fr_runner.run_checked(build_dir, "fr_axi", "test_axi_unit", seed=22, testcase=["test_pkt_out"])
+
+
+class ReadBurst:
+    def __init__(self, address, length, burst=INCR, arid=0, enabled=True):
+        self.address = address
+        self.length = length
+        self.burst = burst
+        self.arid = arid
+        self.enabled = enabled
+
+    @property
+    def refused(self):
+        return self.burst == WRAP or not self.enabled
+
+    @property
+    def queue(self):
+        return self.address >= PKT_OUT
+
+    def __repr__(self):
+        kind = {INCR: "INCR", FIXED: "FIXED", WRAP: "WRAP"}[self.burst]
+        return f"{self.address:#05x}x{self.length} {kind} id {self.arid}{'' if self.enabled else ' axi_en low'}"
+
+
+class ReadTrace:
+    """AR handshakes with their fields, and ARVALID, RREADY and pk_out_free in every cycle."""
+
+    def __init__(self, env):
+        self.addresses = []
+        self.arvalid = {}
+        self.rready = {}
+        self.free = {}
+        env.hooks.append(self.sample)
+
+    def sample(self, env):
+        dut = env.dut
+        cycle = env.cycle
+        self.arvalid[cycle] = int(dut.axi_arvalid.value)
+        self.rready[cycle] = int(dut.axi_rready.value)
+        self.free[cycle] = int(dut.pk_out_free.value)
+        if self.arvalid[cycle] and int(dut.axi_arready.value):
+            self.addresses.append((cycle, int(dut.axi_arid.value), int(dut.axi_araddr.value),
+                                   int(dut.axi_arlen.value) + 1, int(dut.axi_arburst.value)))
+        return False
+
+
+def register_read(env, image, address, out_held):
+    """(data, resp) of one register beat, with out_held words in PKT_OUT when it is fetched."""
+    offset = address & 0xFFC
+    if offset == ID:
+        return IDCODE, OKAY
+    if offset == STATUS:
+        flags = [env.flags[name] for name in ("source", "keep", "pending", "lbist_busy", "credit_wait")]
+        return status_word(0, out_held, *flags), OKAY
+    if offset == IN_TAKEN:
+        return len(env.head_words) % 65536, OKAY
+    if IMAGE <= offset < IMAGE + 16:
+        return image[(offset - IMAGE) // 4], OKAY
+    if VIEW <= offset < view_address(NUM_SEGS, 0):
+        seg, byte = divmod(offset - VIEW, 0x20)
+        return (env.view(seg) >> 8 * byte) & mask(32), OKAY
+    return 0, SLVERR
+
+
+def expected_reads(env, image, bursts, held):
+    """(RID, RDATA, RRESP, RLAST) of every beat in order, and whether it pops a PKT_OUT word, with the words
+    held in PKT_OUT as the chain starts and none arriving during it."""
+    queue = deque(held)
+    beats = []
+    for burst in bursts:
+        for index in range(burst.length):
+            pops = False
+            if burst.refused:
+                data, resp = 0, SLVERR
+            elif burst.queue:
+                pops = bool(queue)
+                data, resp = (queue.popleft(), OKAY) if pops else (0, SLVERR)
+            else:
+                address = burst.address + (4 * index if burst.burst == INCR else 0)
+                data, resp = register_read(env, image, address, len(queue))
+            beats.append(((burst.arid, data, resp, int(index == burst.length - 1)), pops))
+    return beats
+
+
+def read_timing(lengths, first, trace):
+    """AR, fetch and R handshake edges of read bursts that the master offers in this order, from the port
+    idle at edge first, by the Port rules: the next address from the edge that fetches the last beat of
+    the previous burst, a fetch on every edge before which fewer than four fetched beats wait (one taken
+    on that edge still waits), and each beat offered from the second edge after its fetch, in order."""
+    total = sum(lengths)
+    ends = [sum(lengths[:k + 1]) for k in range(len(lengths))]
+    owner = [k for k, length in enumerate(lengths) for _ in range(length)]
+    ar_edges, fetches, r_edges = [], [], []
+    edge = first
+    while len(r_edges) < total:
+        assert edge in trace.rready, f"the trace ends at edge {edge}, {len(r_edges)} of {total} beats modelled"
+        if len(r_edges) < len(fetches) and fetches[len(r_edges)] + 3 <= edge and trace.rready[edge]:
+            r_edges.append(edge)
+        waiting = len(fetches) - sum(1 for r in r_edges if r < edge)
+        if len(fetches) < total and owner[len(fetches)] < len(ar_edges) and waiting < 4:
+            fetches.append(edge)
+        k = len(ar_edges)
+        if k < len(lengths) and trace.arvalid[edge] and (k == 0 or ar_edges[-1] < edge and len(fetches) >= ends[k - 1]):
+            ar_edges.append(edge)
+        edge += 1
+    return ar_edges, fetches, r_edges
+
+
+class ReadChain:
+    """Read bursts issued back to back through the master, checked beat by beat against the register and
+    queue model, edge by edge against the port's fetch rules, and against pk_out_free wherever it has
+    settled. A burst with enabled False has axi_en low around its address handshake, which needs RREADY
+    high, at least three beats in the burst before it and two in it."""
+
+    def __init__(self, env, port, trace, image, bursts, held, depth):
+        self.env = env
+        self.trace = trace
+        self.bursts = bursts
+        self.depth = depth
+        self.held = len(held)
+        self.expected = expected_reads(env, image, bursts, held)
+        self.first = env.cycle
+        self.first_ar = len(trace.addresses)
+        self.first_r = len(env.r_beats)
+        self.window = None
+        disabled = [k for k, burst in enumerate(bursts) if not burst.enabled]
+        if disabled:
+            env.hooks.append(self.enable_window(disabled[0]))
+        self.events = [port.master.init_read(b.address, 4 * b.length, arid=b.arid, burst=b.burst) for b in bursts]
+
+    def enable_window(self, index):
+        # axi_en passes two flops, so a change driven in cycle x is seen by the handshake on edge x + 2, or
+        # one edge later with a further register; the window covers one address either way
+        before, length = self.bursts[index - 1].length, self.bursts[index].length
+        assert index > 0 and before >= 3 and length >= 2
+
+        def hook(env):
+            if len(self.trace.addresses) < self.first_ar + index:
+                return False
+            previous = self.trace.addresses[self.first_ar + index - 1][0]
+            low, high = previous + before - 3, previous + before + length - 3
+            self.window = (index, low, high)
+            if env.cycle == low:
+                env.dut.axi_en.value = 0
+            if env.cycle == high:
+                env.dut.axi_en.value = 1
+                return True
+            return False
+
+        return hook
+
+    @property
+    def pops(self):
+        return sum(pops for _, pops in self.expected)
+
+    async def finish(self, limit=4000):
+        env = self.env
+        for _ in range(limit):
+            if all(event.is_set() for event in self.events):
+                break
+            await FallingEdge(env.dut.clk)
+        if not all(event.is_set() for event in self.events):
+            self.fail(f"read chain unanswered after {limit} cycles")
+        await env.cycles(4)
+        assert int(env.dut.axi_en.value) == 1, "axi_en left low"
+
+        # addresses in issue order, then every beat against the model
+        addresses = self.trace.addresses[self.first_ar:]
+        issued = [(b.arid, b.address, b.length, int(b.burst)) for b in self.bursts]
+        assert [a[1:] for a in addresses] == issued, f"addresses taken {addresses}, issued {issued}"
+        beats = env.r_beats[self.first_r:]
+        got = [b[1:] for b in beats]
+        want = [beat for beat, _ in self.expected]
+        for index, (seen, expected) in enumerate(zip(got, want)):
+            if seen != expected:
+                self.fail(f"beat {index} (RID, RDATA, RRESP, RLAST) {self.show(seen)}, expected {self.show(expected)}")
+        assert len(got) == len(want), f"{len(got)} R beats, expected {len(want)}"
+
+        # edges of the address and R handshakes
+        ar_edges, fetches, r_edges = read_timing([b.length for b in self.bursts], self.first, self.trace)
+        seen_ar = [a[0] for a in addresses]
+        seen_r = [b[0] for b in beats]
+        if seen_ar != ar_edges:
+            self.fail(f"AR handshakes on edges {seen_ar}, expected {ar_edges}")
+        if seen_r != r_edges:
+            index = next(k for k, (s, e) in enumerate(zip(seen_r, r_edges)) if s != e)
+            self.fail(f"R beat {index} on edge {seen_r[index]}, expected {r_edges[index]} "
+                      f"(fetches {fetches}, R {r_edges}, seen {seen_r})")
+        if self.window is not None:
+            index, low, high = self.window
+            assert low + 3 <= ar_edges[index] <= high + 1 and all(
+                e <= low + 1 or e >= high + 3 for k, e in enumerate(ar_edges) if k != index), "axi_en window"
+
+        # free words once no pop has come for three edges
+        popping = [edge for edge, (_, pops) in zip(fetches, self.expected) if pops]
+        checked = 0
+        for cycle in range(self.first + 3, env.cycle):
+            if any(cycle - 3 <= edge < cycle for edge in popping):
+                continue
+            popped = sum(1 for edge in popping if edge < cycle)
+            expected = self.depth - self.held + popped
+            if self.trace.free[cycle] != expected:
+                self.fail(f"pk_out_free {self.trace.free[cycle]} in cycle {cycle}, expected {expected} with "
+                          f"{popped} of {self.held} held words popped (pops on edges {popping})")
+            checked += 1
+        assert checked, "pk_out_free never settled"
+        self.ar_edges, self.fetches, self.r_edges = ar_edges, fetches, r_edges
+        return self
+
+    @staticmethod
+    def show(beat):
+        rid, data, resp, last = beat
+        return f"({rid}, {data:#010x}, {resp}, {last})"
+
+    def fail(self, text):
+        raise AssertionError(f"{text}; chain from cycle {self.first}: {self.bursts}")
+
+
+def stall_pattern(pattern):
+    """RREADY pauses: the given ones, then ready from there on."""
+    yield from pattern
+    while True:
+        yield False
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_overlap(dut):
+    """Read bursts of several IDs wait in the port together: beats in order with their own RID, one beat
+    per cycle behind back-to-back addresses, four beats fetched ahead while R stalls, and refused bursts
+    among them."""
+    env, port, rng = await start(dut, seed=18)
+    depth = int(dut.pk_out_free.value)
+    trace = ReadTrace(env)
+    image = [rng.getrandbits(32) for _ in range(4)]
+    assert await port.write(IMAGE, image) == OKAY
+    read_from = len(env.kept)
+
+    async def fill(count):
+        env.ret_words.extend(rng.getrandbits(32) for _ in range(count))
+        await env.wait_for(lambda: not env.ret_words)
+        await env.cycles(4)
+        return env.kept[read_from:]
+
+    async def chain(bursts, fill_to=None, stalls=None):
+        nonlocal read_from
+        held = await fill(fill_to - (len(env.kept) - read_from)) if fill_to else env.kept[read_from:]
+        set_r_stalls(port, stalls)
+        reads = ReadChain(env, port, trace, image, bursts, held, depth)
+        await reads.finish()
+        set_r_stalls(port, None)
+        read_from += reads.pops
+        return reads
+
+    def random_burst(arid):
+        length = rng.randint(1, 8)
+        burst = rng.choice([INCR, FIXED])
+        kind = rng.choice(["id", "status", "image", "view", "queue", "queue", "queue", "wrap"])
+        if kind == "wrap":
+            length = rng.choice([2, 4, 8])
+            return ReadBurst(rng.choice([IMAGE, PKT_OUT, PKT_OUT + 0x100]), length, WRAP, arid)
+        address = {"id": ID, "status": STATUS, "image": IMAGE + 4 * rng.randrange(4),
+                   "view": view_address(rng.randrange(NUM_SEGS), rng.randrange(8)),
+                   "queue": rng.randrange(PKT_OUT, 0x1000 - 4 * length, 4)}[kind]
+        return ReadBurst(address, length, burst, arid)
+
+    # random chains of every kind of read, with RREADY high and stalled at random
+    for round_index in range(12):
+        ids = rng.sample(range(16), 4)
+        arids = ids[:3] + [rng.choice(ids) for _ in range(rng.randint(3, 9))]
+        bursts = [random_burst(arid) for arid in arids]
+        stall = (0.0, 0.3, 0.7)[round_index % 3]
+        stalls = iter(lambda: rng.random() < stall, None) if stall else None
+        await chain(bursts, fill_to=rng.randint(20, depth), stalls=stalls)
+
+    # back-to-back single-beat reads: address k on edge a + k, its beat fetched on a + k + 1 and taken on
+    # a + k + 4
+    bursts = [ReadBurst(address, 1, INCR, arid) for address, arid in
+              ((ID, 1), (PKT_OUT, 2), (IMAGE + 8, 3), (view_address(4, 1), 1), (PKT_OUT + 0x40, 2),
+               (STATUS, 3), (PKT_OUT, 4), (IMAGE, 1), (view_address(6, 5), 2), (0xFF8, 3))]
+    reads = await chain(bursts, fill_to=depth)
+    start_edge = reads.ar_edges[0]
+    assert trace.arvalid[start_edge - 1] == 0 and all(trace.arvalid[e] for e in range(start_edge, start_edge + 10))
+    assert [a[0] for a in trace.addresses[reads.first_ar:]] == [start_edge + k for k in range(10)]
+    assert [b[0] for b in env.r_beats[reads.first_r:]] == [start_edge + 4 + k for k in range(10)]
+
+    # back-to-back 2-beat reads: address k on edge a + 2k, the last beat of burst k - 1 fetched on that edge,
+    # and beat j of the chain taken on a + 4 + j
+    bursts = [ReadBurst(address, 2, burst, arid) for address, burst, arid in
+              ((PKT_OUT, INCR, 5), (ID, FIXED, 6), (IMAGE + 4, INCR, 7), (PKT_OUT + 0x80, FIXED, 5),
+               (view_address(2, 0), INCR, 6), (PKT_OUT + 0x100, INCR, 7), (STATUS, INCR, 5), (PKT_OUT, FIXED, 6))]
+    reads = await chain(bursts, fill_to=depth)
+    start_edge = reads.ar_edges[0]
+    assert trace.arvalid[start_edge - 1] == 0 and all(trace.arvalid[e] for e in range(start_edge, start_edge + 15))
+    assert [a[0] for a in trace.addresses[reads.first_ar:]] == [start_edge + 2 * k for k in range(8)]
+    assert [b[0] for b in env.r_beats[reads.first_r:]] == [start_edge + 4 + k for k in range(16)]
+
+    # RREADY low: four beats fetched across the first burst boundary, and the third address waits for the
+    # last beat of the second burst
+    for bursts, queue_words in (
+            ([ReadBurst(PKT_OUT, 3, INCR, 2), ReadBurst(PKT_OUT + 0x20, 2, FIXED, 7), ReadBurst(PKT_OUT, 6, INCR, 11),
+              ReadBurst(0xFF0, 1, FIXED, 2), ReadBurst(PKT_OUT + 0x200, 5, INCR, 7)], 4),
+            ([ReadBurst(ID, 2, FIXED, 9), ReadBurst(PKT_OUT, 3, INCR, 3), ReadBurst(view_address(3, 0), 4, INCR, 12),
+              ReadBurst(PKT_OUT, 4, FIXED, 9)], 2)):
+        held = await fill(depth - (len(env.kept) - read_from))
+        set_r_stalls(port, iter(lambda: True, None))
+        first_ar, first_r = len(trace.addresses), len(env.r_beats)
+        reads = ReadChain(env, port, trace, image, bursts, held, depth)
+        await env.cycles(20)
+        assert len(env.r_beats) == first_r and int(dut.axi_rvalid.value) == 1
+        assert len(trace.addresses) - first_ar == 2, f"{len(trace.addresses) - first_ar} addresses taken"
+        free = int(dut.pk_out_free.value)
+        assert free == depth - len(held) + queue_words, f"pk_out_free {free} with {len(held)} words held"
+        set_r_stalls(port, stall_pattern([False, False] + [True] * 7 + [False] + [True] * 5 + [False] * 3 + [True] * 9))
+        await reads.finish()
+        set_r_stalls(port, None)
+        read_from += reads.pops
+        status = await port.status()
+        assert (status >> 8) & 0x1FF == len(env.kept) - read_from
+
+    # refused bursts amid others: axi_en low around one address, WRAP on registers and on PKT_OUT
+    for bursts in (
+            [ReadBurst(view_address(5, 0), 8, INCR, 3), ReadBurst(PKT_OUT, 6, INCR, 4, enabled=False),
+             ReadBurst(PKT_OUT + 0x10, 5, INCR, 5), ReadBurst(IMAGE, 4, WRAP, 6), ReadBurst(PKT_OUT, 3, FIXED, 3),
+             ReadBurst(ID, 1, INCR, 4), ReadBurst(PKT_OUT, 8, WRAP, 5), ReadBurst(STATUS, 2, FIXED, 6),
+             ReadBurst(PKT_OUT + 0x40, 7, INCR, 3)],
+            [ReadBurst(PKT_OUT + 0x40, 7, INCR, 3), ReadBurst(IMAGE + 4, 3, INCR, 4, enabled=False),
+             ReadBurst(PKT_OUT + 0x80, 4, FIXED, 6), ReadBurst(IMAGE + 4, 3, INCR, 4)]):
+        reads = await chain(bursts, fill_to=depth)
+        beats = [b[2:4] for b in env.r_beats[reads.first_r:]]
+        for burst in bursts:
+            answers, beats = beats[:burst.length], beats[burst.length:]
+            if burst.refused:
+                assert answers == [(0, SLVERR)] * burst.length, f"refused {burst}: {answers}"
+            else:
+                assert all(resp == OKAY for _, resp in answers), f"{burst} beside a refused burst: {answers}"

@@ -533,9 +533,9 @@ def read_target(address):
 
 def replay(registers, sent, reads, label):
     """Walk the model through a stream in cycle order. An update is in every history from the cycle of
-    its response on, so a read whose address comes then sees it. A beat that came before its data beat,
-    or more than UPD_GAP cycles before its response (before its pulse), cannot see it, and any other
-    beat may. Returns the problems."""
+    its response on, so a read whose address comes then sees it. A beat fetched before the edge of the
+    UPDATE's W handshake, or more than UPD_GAP cycles before its response (before its pulse), cannot see it,
+    and any other beat may. Returns the problems."""
     problems = []
     base = registers.common("sequence")
     delivered = 0
@@ -557,15 +557,15 @@ def replay(registers, sent, reads, label):
         seg, word = read_target(read.address)
         pending = sent[delivered] if delivered < len(sent) else None
         worlds = registers.closure()
-        for number, beat in enumerate(read.beats):
-            if pending is not None and beat.cycle >= pending.burst.resp_cycle - UPD_GAP \
-                    and beat.cycle > pending.burst.w_cycles[0]:
+        for number, (beat, fetch) in enumerate(zip(read.beats, fr_axi.fetch_edges(read))):
+            if pending is not None and fetch >= pending.burst.resp_cycle - UPD_GAP \
+                    and fetch > pending.burst.w_cycles[0]:
                 worlds = registers.closure(worlds + deliver_ahead(worlds, pending, delivered))
             target = word if read.burst == FIXED else word + number
             keep = [world for world in worlds if registers.matches(world, seg, target, beat.data)]
             if not keep:
-                problems.append(registers.explain(f"{label}, read in cycle {beat.cycle}", seg, target, beat.data,
-                                                  worlds))
+                problems.append(registers.explain(f"{label}, read fetched on edge {fetch}", seg, target,
+                                                  beat.data, worlds))
                 keep = worlds
             worlds = registers.closure(keep)
         registers.worlds = list({world_key(world): world for world in worlds}.values())
@@ -1010,9 +1010,10 @@ async def test_tap_meets_axi_capture(dut):
     """A TAP update and an AXI UPDATE of the capture segment with other values, the UPDATE sent from 0 to
     44 clk cycles after the TCK edge that enters Update-DR, so that it lands before, with and after the
     TAP update. A read burst of the capture fields in every cycle must show both updates applied, whole
-    and in one order, the final value the later one's; from two cycles after the UPDATE's response on it
-    shows the UPDATE, and more than UPD_GAP cycles before that response it does not. UPD_COUNT moves by
-    one per trial, and both orders are seen."""
+    and in one order, the final value the later one's. A beat fetched on the edge after the UPDATE's response
+    handshake or later shows the UPDATE, as the first beat of a read whose address comes with that response
+    does, and one fetched more than UPD_GAP cycles before that response does not. UPD_COUNT moves by one per
+    trial, and both orders are seen."""
     bench = Bench(dut, 103)
     rng = bench.rng
     await bench.start()
@@ -1040,15 +1041,15 @@ async def test_tap_meets_axi_capture(dut):
         # values: before, then after each update in order
         axi_position = 2 if place == 0 else 1
         response = writes[0].resp_cycle
-        for beat in poll.beats:
+        for beat, fetch in zip(poll.beats, fr_axi.fetch_edges(poll)):
             position = values.index(beat.data)
-            if beat.cycle >= response + 2 and position < axi_position:
-                bench.problems.append(f"offset {offset}: cycle {beat.cycle}, {beat.cycle - response} after the "
-                                      f"UPDATE's response, the capture fields read {beat.data:#x}, from before it")
+            if fetch >= response + 2 and position < axi_position:
+                bench.problems.append(f"offset {offset}: fetch edge {fetch}, {fetch - response} after the UPDATE's "
+                                      f"response, the capture fields read {beat.data:#x}, from before it")
                 break
-            if beat.cycle < response - UPD_GAP and position >= axi_position:
-                bench.problems.append(f"offset {offset}: cycle {beat.cycle}, {response - beat.cycle} before the "
-                                      f"UPDATE's response, the capture fields already read its {beat.data:#x}")
+            if fetch < response - UPD_GAP and position >= axi_position:
+                bench.problems.append(f"offset {offset}: fetch edge {fetch}, {response - fetch} before the UPDATE's "
+                                      f"response, the capture fields already read its {beat.data:#x}")
                 break
         after = await read_upd_count(bench, f"offset {offset}, after")
         bench.check((after - count) % 16 == 1, f"offset {offset}: UPD_COUNT moved from {count} to {after}")

@@ -1,19 +1,21 @@
 # One reset domain alone at the AXI port and the TAP crossing, in mid-traffic and in the first cycles after
 import math
+from collections import deque
 
 import cocotb
 import pytest
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb_tools.runner import get_results
 
+import fr_axi
 import fr_runner
-from fr_axi import CLK_PS, Status
+from fr_axi import CLK_PS, RESP_NAMES, Status
 from fr_jtag import FrJtag, chain_layout, field, reset_write_fields, set_field
 from model import fr_axi_model as am
 from model.fr_scan_model import FLAG_CAPTURE, PATTERN, WORD_MASK, packet
 from test_axi_access import InField, PortReset, write_fields_of
 from test_lbist_run import lbist_configs
-from test_mem_top import run_top
+from test_mem_top import fault_map, mm, run_top
 
 NUM_NODES = 2
 TCK_NS = 20
@@ -22,7 +24,12 @@ TCK_NS = 20
 TOP_UPD_COUNT = (4, 4)
 TOP_CLK_RESET_SEEN = 8
 TOP_REPAIR_DONE = 9
+TOP_MBIST_DONE = 11
+TOP_MBIST_FAIL = 12
+TOP_UNREPAIRABLE = 13
+TOP_FUSE_FLAG = 16
 TOP_UNCONFIGURED = 19
+TOP_REFUSED = 21
 HOST_KEEP = 3
 HOST_DROP_UNCONFIGURED = (40, 8)
 HOST_UNCONFIGURED = 57
@@ -139,37 +146,17 @@ def reset_released(bench, jtag=None):
 
 # rst_n at the port
 
-def window_beat(beat, old):
-    """A read beat of the two cycles before the port sees rst_n: any mix of the old and reset (zero) bits with
-    OKAY, or zero with SLVERR."""
-    if beat.resp == am.OKAY:
-        return beat.data & ~old == 0
-    return beat.resp == am.SLVERR and beat.data == 0
-
-
-def read_problems(record, old, fall, label):
-    """A read burst accepted before the port saw rst_n: old data before the fall, window beats in the two
-    cycles before the port sees it, zero with SLVERR after. The first beat after that edge can still carry
-    data taken before it, so it counts as a window beat."""
-    problems = []
-    late = [beat for beat in record.beats if beat.cycle >= fall + 2]
-    for beat in record.beats:
-        if beat.cycle < fall:
-            good = (beat.data, beat.resp) == (old, am.OKAY)
-        elif beat.cycle <= fall + 1 or beat is late[0]:
-            good = window_beat(beat, old)
-        else:
-            good = (beat.data, beat.resp) == (0, am.SLVERR)
-        if not good:
-            problems.append(f"{label}: read beat at cycle {beat.cycle - fall} from the fall gave {beat.data:#010x} "
-                            f"{beat.resp}, old value {old:#010x}")
-    if record.lost or len(record.beats) != record.length:
-        problems.append(f"{label}: read burst of {record.length} beats ended after {len(record.beats)}")
+def read_problems(record, old, fall, phase, label):
+    """A read burst accepted before the port saw rst_n: a beat fetched before the first edge after the fall
+    returns the old word with OKAY and a later one zero with SLVERR. When rst_n falls just before that edge,
+    the beat fetched on it may fall on either side."""
+    problems = fr_axi.reset_read_problems(record, [old] * record.length, fall + 1, either=phase == "before rise",
+                                          label=label)
     if problems:
-        near = [f"{beat.cycle - fall}:{'old' if beat.data == old else hex(beat.data)}/{beat.resp}"
+        near = [f"{beat.cycle - fall}:{'old' if beat.data == old else hex(beat.data)}/{RESP_NAMES[beat.resp]}"
                 for beat in record.beats if -3 <= beat.cycle - fall <= 8]
         problems.append(f"{label}: beats by cycle from the fall {' '.join(near)}")
-    return problems[:5]
+    return problems
 
 
 def write_problems(record, fall, label):
@@ -218,8 +205,9 @@ async def rst_rise(bench):
 @cocotb.test()
 async def test_axi_rst_in_pkt_out_read(dut):
     """axi_rst_n alone in a PKT_OUT INCR read with KEEP 1, falling at several points of the burst: the kept
-    words come back in order with at most the one word a beat had taken missing, OUT_HELD agrees, and a KEEP
-    stream longer than PKT_OUT then returns every word as the model does."""
+    words come back in order, less the words of the beats fetched and not delivered, as many as the fetch
+    timing allows and at most four. OUT_HELD agrees, and a KEEP stream longer than PKT_OUT then returns every
+    word as the model does."""
     bench = InField(dut, 51)
     await bench.start()
     axi, model, rng = bench.axi, bench.model, bench.rng
@@ -231,6 +219,7 @@ async def test_axi_rst_in_pkt_out_read(dut):
     trials = [(beats, offset, stalls) for stalls in (0.0, 0.5) for beats, offset in
               ((0, 0), (0, 1), (0, 2), (0, 3), (2, 0), (2, 1), (5, 0), (5, 2))]
     lost_words = 0
+    lost_counts = []
     for number, (beats, offset, stalls) in enumerate(trials):
         label = f"trial {number} (fall {offset} edges after {'beat ' + str(beats) if beats else 'AR'}, " \
                 f"RREADY stalls {stalls})"
@@ -249,24 +238,28 @@ async def test_axi_rst_in_pkt_out_read(dut):
         axi.stalls(rng)
         status = Status.decode(await first_access(axi, am.STATUS, label, problems))
         delivered = len(record.beats)
+        fewest, most = fr_axi.lost_bounds(record, resets.falls[-1])
         lost = len(kept) - delivered - status.out_held
         if high or not record.lost:
             problems.append(f"{label}: outputs high {sorted(high)}, burst {'cut' if record.lost else 'answered'}")
         if record.words != kept[:delivered] or any(r != am.OKAY for r in record.resps):
             problems.append(f"{label}: beats before the fall differ from the kept words")
-        if lost not in (0, 1):
-            problems.append(f"{label}: {delivered} read and {status.out_held} held of {len(kept)} kept words")
+        if not fewest <= lost <= most:
+            problems.append(f"{label}: {delivered} read and {status.out_held} held of {len(kept)} kept words, "
+                            f"{fewest} to {most} beats fetched and not delivered")
+            await axi.drain(status.out_held)
         else:
             rest = await axi.drain(status.out_held)
             if rest != kept[delivered + lost:]:
                 problems.append(f"{label}: PKT_OUT after the reset reads {len(rest)} words that are not the kept "
                                 f"words from {delivered + lost} on")
         lost_words += max(lost, 0)
+        lost_counts.append(lost)
         model.kept.clear()
         if status.in_free != am.IN_DEPTH or not status.source or not status.keep:
             problems.append(f"{label}: STATUS after the reset {status}")
         await bench.check_status(f"{label}: ")
-    dut._log.info(f"a word was lost in {lost_words} of {len(trials)} trials")
+    dut._log.info(f"{lost_words} words lost in {len(trials)} trials, by trial {lost_counts}")
 
     # the credit is right: a stream four times PKT_OUT, read late and with stalls
     configs = lbist_configs(rng, NUM_NODES, [rng.randint(4, 12) for _ in range(NUM_NODES)], range(NUM_NODES))
@@ -295,15 +288,15 @@ async def test_axi_rst_in_pkt_out_read(dut):
     model.take_all()
     await bench.scan.wait_returned()
     await bench.check_status("after the stream: ")
-    resets.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
 async def test_axi_rst_in_pkt_in_burst(dut):
     """axi_rst_n alone in a PKT_IN burst, with the head taking words and with the head held by a full
-    PKT_OUT: every word a W beat took reaches the head, STATUS agrees with the queues, IN_TAKEN tells where to
-    resume, and the resent rest completes the packets as the model returns them."""
+    PKT_OUT: every word a W beat took reaches the head, but for the one waiting in the W register while the
+    queue stays full, STATUS agrees with the queues, IN_TAKEN tells where to resume, and the resent rest
+    completes the packets as the model returns them."""
     bench = InField(dut, 52)
     await bench.start()
     axi, model, scan, rng = bench.axi, bench.model, bench.scan, bench.rng
@@ -313,11 +306,12 @@ async def test_axi_rst_in_pkt_in_burst(dut):
     configs = lbist_configs(rng, NUM_NODES, [rng.randint(4, 12) for _ in range(NUM_NODES)], range(NUM_NODES))
     await bench.configure(configs)
 
-    async def resume(label, words, base, accepted):
-        """IN_TAKEN once the queue is empty, against the beats taken; then the rest is sent again."""
+    async def resume(label, words, base, accepted, dropped=(0, 1)):
+        """IN_TAKEN once the queue is empty, against the beats taken less those dropped from the W register;
+        then the rest is sent again."""
         await axi.wait_status(lambda s: s.in_free == am.IN_DEPTH, what=f"{label}: PKT_IN queue empty")
         taken = (await axi.in_taken() - base) % am.IN_TAKEN_MOD
-        if taken != accepted:
+        if accepted - taken not in dropped:
             problems.append(f"{label}: IN_TAKEN grew by {taken}, {accepted} W beats were taken")
         record = await axi.pkt_in(words[taken:]) if taken < len(words) else None
         if record is not None and (record.lost or record.resp != am.OKAY):
@@ -374,23 +368,284 @@ async def test_axi_rst_in_pkt_in_burst(dut):
         before = await axi.in_taken()
         status = await axi.status()
         after = await axi.in_taken()
-        queued = accepted - (before - base) % am.IN_TAKEN_MOD
+        # the queue is full and the next beat waits in the W register, which the port reset drops
+        queued = accepted - 1 - (before - base) % am.IN_TAKEN_MOD
         if high or not record.lost:
             problems.append(f"{label}: outputs high {sorted(high)}, burst {'cut' if record.lost else 'answered'}")
         if before != after:
             problems.append(f"{label}: stimulus: the head moved with PKT_OUT full")
-        elif status.in_free != am.IN_DEPTH - queued or status.out_held != len(scan.out) - out_base:
-            problems.append(f"{label}: STATUS IN_FREE {status.in_free} and OUT_HELD {status.out_held}, queues hold "
-                            f"{queued} and {len(scan.out) - out_base}")
+        elif queued != am.IN_DEPTH or status.in_free != 0 or status.out_held != len(scan.out) - out_base:
+            problems.append(f"{label}: STATUS IN_FREE {status.in_free} and OUT_HELD {status.out_held}, "
+                            f"{accepted - (before - base) % am.IN_TAKEN_MOD} W beats not taken by the head and "
+                            f"{len(scan.out) - out_base} words returned")
         reader = cocotb.start_soon(axi.drain(total))
-        await resume(label, words, base, accepted)
+        await resume(label, words, base, accepted, dropped=(1,))
         seen = await reader
         problems += kept_problems(label, returned, seen)
         scan.expected += returned
         await scan.wait_returned()
     await bench.check_status("after the trials: ")
-    resets.check()
-    finish(problems)
+    finish(problems + axi.violations)
+
+
+# master inputs changing with axi_rst_n between clk edges
+
+class PktOutReader:
+    """INCR PKT_OUT reads of 64 beats, two issued at a time, so that a beat is on offer in every cycle of a
+    burst. Keeps the words answered OKAY; a beat on an empty queue must read zero with SLVERR."""
+
+    def __init__(self, axi, problems, label):
+        self.axi = axi
+        self.problems = problems
+        self.label = label
+        self.words = []
+        self.records = []
+        self.on = False
+        self.task = None
+
+    def start(self):
+        self.on = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def stop(self):
+        self.on = False
+        await self.task
+
+    def reading(self):
+        return any(record.address_cycle is not None and not record.ended.is_set() for record in self.records)
+
+    async def _run(self):
+        axi = self.axi
+        pending = deque()
+        while self.on or pending:
+            if self.on and not axi.in_reset and len(pending) < 2:
+                record = await axi.read(am.PKT_OUT, 64, arid=3, wait=False)
+                pending.append(record)
+                self.records.append(record)
+            elif pending:
+                self._collect(await axi.result(pending.popleft()))
+            else:
+                await FallingEdge(axi.clk)
+
+    def _collect(self, record):
+        for beat in record.beats:
+            if beat.resp == am.OKAY:
+                self.words.append(beat.data)
+            elif (beat.data, beat.resp) != (0, am.SLVERR):
+                self.problems.append(f"{self.label}: PKT_OUT beat {beat.data:#010x} {RESP_NAMES[beat.resp]}")
+
+
+async def settled(bench, label, limit=20000):
+    """STATUS and IN_TAKEN once the head, the ring and the queues have stopped moving, with no PKT_IN or
+    PKT_OUT traffic."""
+    axi = bench.axi
+    end = axi.cycle + limit
+    last = None
+    while True:
+        state = ((await axi.status()).raw, await axi.in_taken(), len(bench.scan.out))
+        if state == last:
+            return Status.decode(state[0]), state[1]
+        assert axi.cycle < end, f"{label}: the packet path never settled"
+        last = state
+        await axi.cycles(200)
+
+
+def masked_problems(label, expected, seen):
+    """Words read against (word, unknown mask) pairs of the model."""
+    problems = [f"{label}: PKT_OUT word {i} {word:08x}, model {want:08x} (unknown {mask:08x})"
+                for i, (word, (want, mask)) in enumerate(zip(seen, expected)) if (word ^ want) & ~mask & WORD_MASK]
+    if len(seen) != len(expected):
+        problems.append(f"{label}: {len(seen)} PKT_OUT words, model {len(expected)}")
+    return problems[:6]
+
+
+@cocotb.test()
+async def test_axi_rst_between_edges(dut):
+    """axi_rst_n falling at points all over a clk cycle while a PKT_IN burst streams packets with SOURCE and
+    KEEP at 1 and INCR PKT_OUT reads take a beat every cycle, read from the start of the stream or only once
+    PKT_OUT holds words. WVALID and RREADY drop and WDATA and WSTRB change at that instant. No handshake is
+    taken at the edge that follows, the port outputs are low from the fall, IN_FREE, OUT_HELD and IN_TAKEN
+    agree with the beats taken and read, the resent rest goes on from IN_TAKEN without a hang, and PKT_OUT
+    returns every word in order but those of the beats fetched and not delivered, with the pads carrying the
+    model's packets."""
+    bench = InField(dut, 59)
+    await bench.start()
+    axi, model, scan, rng = bench.axi, bench.model, bench.scan, bench.rng
+    resets = PortReset(axi)
+    problems = []
+    await bench.set_source(1, keep=1)
+    configs = lbist_configs(rng, NUM_NODES, [rng.randint(4, 12) for _ in range(NUM_NODES)], range(NUM_NODES))
+    await bench.configure(configs)
+    if await axi.drain(model.out_held) != list(model.kept):
+        problems.append("PKT_OUT after the CONFIG and MASK differs from the model")
+    model.kept.clear()
+
+    lost_counts = []
+    dropped_counts = []
+    trials = [(offset, held) for held in (False, True) for offset in (150, 500, 880, 1000, 1400, 1800, 1870)]
+    for number, (offset, held) in enumerate(trials):
+        label = f"trial {number} (axi_rst_n {offset} ps after a rising edge, {'words' if held else 'no words'} " \
+                f"held in PKT_OUT)"
+        words = pattern_words(bench, 6)
+        returned = scan.model.feed(words)
+        scan.expected += returned
+        stream = [(word, mask) for entry in returned for word, mask in zip(entry.words, entry.unknown)]
+        base = model.in_taken
+        out_base = len(scan.out)
+
+        # the fall in mid-stream, inside a PKT_OUT burst
+        task, record = await issue(axi, lambda: axi.pkt_in(words, awid=number % 16))
+        reader = PktOutReader(axi, problems, label)
+        if not held:
+            reader.start()
+        threshold = rng.randint(12, len(words) // 2)
+        await logged(axi, lambda: len(record.w_cycles) >= threshold)
+        if held:
+            await axi.wait_status(lambda s: s.out_held >= 12, poll=4, what=f"{label}: words in PKT_OUT")
+            reader.start()
+            beats = rng.randint(1, 6)
+            await logged(axi, lambda: any(len(read.beats) >= beats for read in reader.records))
+        await logged(axi, reader.reading)
+        reader.on = False
+        high = await resets.pulse(rng.randint(2, 5), offset=offset, scramble=rng)
+        fall = resets.falls[-1]
+        await task
+        await reader.stop()
+        accepted = len(record.w_cycles)
+        if high or not record.lost:
+            problems.append(f"{label}: outputs high {sorted(high)}, burst {'cut' if record.lost else 'answered'}")
+
+        # queues and counts with the path settled
+        status, in_taken = await settled(bench, label)
+        taken = (in_taken - base) % am.IN_TAKEN_MOD
+        queued = am.IN_DEPTH - status.in_free
+        delivered = len(reader.words)
+        lost = len(scan.out) - out_base - delivered - status.out_held
+        # a beat fetched on an empty queue takes no word, so only with words held is every fetch a lost word
+        bounds = [fr_axi.lost_bounds(read, fall) for read in reader.records if read.lost]
+        fewest = sum(low for low, _ in bounds) if held else 0
+        most = min(4, sum(high for _, high in bounds))
+        if accepted - (taken + queued) not in (0, 1):
+            problems.append(f"{label}: {accepted} W beats taken, IN_TAKEN grew by {taken} and {queued} words queued")
+        if not fewest <= lost <= most:
+            problems.append(f"{label}: {len(scan.out) - out_base} words returned, {delivered} read and "
+                            f"{status.out_held} held, so {lost} lost, {fewest} to {most} beats fetched and not "
+                            f"delivered")
+        if not (status.source and status.keep):
+            problems.append(f"{label}: STATUS after axi_rst_n {status}")
+        lost = max(0, min(lost, 4))
+        lost_counts.append(lost)
+        dropped_counts.append(accepted - taken - queued)
+
+        # resume from IN_TAKEN and read the rest
+        reader = PktOutReader(axi, problems, label)
+        reader.start()
+        await axi.wait_status(lambda s: s.in_free == am.IN_DEPTH, what=f"{label}: PKT_IN queue empty")
+        resumed = (await axi.in_taken() - base) % am.IN_TAKEN_MOD
+        if resumed != taken + queued:
+            problems.append(f"{label}: IN_TAKEN grew by {resumed} once the queue emptied, {taken + queued} words "
+                            f"were taken or queued")
+        if resumed < len(words):
+            rest = await axi.pkt_in(words[resumed:], awid=number % 16)
+            if rest.lost or rest.resp != am.OKAY:
+                problems.append(f"{label}: resent words answered {rest.resp}")
+        model.in_taken = (base + len(words)) % am.IN_TAKEN_MOD
+        await scan.wait_returned()
+        end = axi.cycle + 20000
+        while len(reader.words) < len(stream) - delivered - lost and axi.cycle < end:
+            await axi.cycles(64)
+        await reader.stop()
+        problems += masked_problems(label, stream[delivered + lost:], reader.words)
+        await bench.check_status(f"{label}: ")
+    dut._log.info(f"PKT_OUT words lost by trial {lost_counts}, W beats dropped {dropped_counts}")
+    finish(problems + axi.violations)
+
+
+# rst_n around the fetch of a segment view beat
+
+def top_after_run(mem):
+    """The top view after an MBIST run and a top CLEAR, from the memory model, with the head unconfigured and
+    nothing else going on."""
+    model = mem.model
+    value = 1 << TOP_REPAIR_DONE | 1 << TOP_MBIST_DONE | 1 << TOP_UNCONFIGURED
+    value |= int(any(model.mem_fail)) << TOP_MBIST_FAIL
+    value |= int(any(status == mm.UNREPAIRABLE for status in model.status)) << TOP_UNREPAIRABLE
+    value |= int(any(model.flags)) << TOP_FUSE_FLAG
+    return value | model.top_refused << TOP_REFUSED
+
+
+@cocotb.test()
+async def test_rst_at_view_fetch(dut):
+    """A one-beat read of the top view after an MBIST run that found a failing memory (MBIST_DONE 1,
+    MBIST_FAIL 1, CLK_RESET_SEEN 0), with rst_n falling between edges around the edge after the AR handshake,
+    which fetches the beat. Falling before that edge the beat reads zero with SLVERR, falling after it the
+    whole word with OKAY although it is offered after the fall, and falling just before it either of the two.
+    RVALID comes on the third edge after the AR handshake."""
+    bench = InField(dut, 60)
+    await bench.start()
+    axi, mem, rng = bench.axi, bench.mem, bench.rng
+    problems = []
+    top = am.view_offset(am.TOP)
+    cases = (("mid-cycle before the fetch edge", 0, CLK_PS // 2 - 200, "failed"),
+             ("shortly before the fetch edge", 0, CLK_PS - 300, "failed"),
+             ("just after the AR handshake edge", 0, 60, "failed"),
+             ("just before the fetch edge", 0, CLK_PS - 5, "either"),
+             ("just after the fetch edge", 1, 100, "whole"),
+             ("late in the cycle after the fetch edge", 1, CLK_PS - 300, "whole"))
+    outcomes = []
+    for number, (where, edges_after, delay, outcome) in enumerate(cases):
+        label = f"case {number} (rst_n {where})"
+        kind = "unrepairable" if number % 2 else "cells"
+        failing = rng.randrange(len(mem.mems))
+        for m in range(len(mem.mems)):
+            mem.set_faults(m, fault_map(rng, mem.mems[m], kind) if m == failing else {})
+        await mem.load_program(mm.checkerboard(), 0)
+        await mem.run()
+        await axi.send_update(am.TOP, 1)
+        word = top_after_run(mem)
+        if (field(word, TOP_MBIST_DONE, 1), field(word, TOP_MBIST_FAIL, 1), field(word, TOP_CLK_RESET_SEEN, 1)) \
+                != (1, 1, 0):
+            problems.append(f"{label}: stimulus: the model's top view {word:#010x}")
+        seen = await axi.read_ok(top)
+        if seen != word:
+            problems.append(f"{label}: top view {seen:#010x} before the reset, model {word:#010x}")
+
+        # the fall, timed from the AR handshake edge
+        task, record = await issue(axi, lambda: axi.read(top, arid=number))
+        await logged(axi, lambda: record.address_cycle is not None)
+        await RisingEdge(dut.clk)
+        for _ in range(edges_after):
+            await RisingEdge(dut.clk)
+        await Timer(delay, unit="ps")
+        bench.scan.assert_reset()
+        fall = bench.cycle
+        await task
+        fetch = fr_axi.handshake_edge(record.address_cycle) + 1
+        beat = record.beats[0]
+        answer = (beat.data, beat.resp)
+        allowed = {"failed": [(0, am.SLVERR)], "whole": [(word, am.OKAY)],
+                   "either": [(0, am.SLVERR), (word, am.OKAY)]}[outcome]
+        if answer not in allowed:
+            problems.append(f"{label}: beat fetched on edge {fetch}, rst_n fell after edge {fall}: "
+                            f"{beat.data:#010x} {RESP_NAMES[beat.resp]}, whole word {word:#010x}")
+        if beat.cycle != record.address_cycle + 4:
+            problems.append(f"{label}: R handshake {beat.cycle - record.address_cycle} cycles after the AR "
+                            f"handshake, expected 4")
+        outcomes.append(RESP_NAMES[beat.resp])
+
+        # release, reload and the reset state in the view
+        await axi.cycles(6)
+        await FallingEdge(dut.clk)
+        reset_released(bench)
+        mem.model.clk_reset()
+        mem.model.reload()
+        mem.loaded = None
+        await bench.wait_repair_done()
+        after = await axi.read_ok(top)
+        if (field(after, TOP_CLK_RESET_SEEN, 1), field(after, TOP_MBIST_DONE, 2)) != (1, 0):
+            problems.append(f"{label}: top view {after:#010x} after the reset")
+    dut._log.info(f"answers by case: {outcomes}")
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -429,7 +684,7 @@ async def test_rst_holds_addresses(dut):
         rise = await rst_rise(bench)
         held_read, held_write = await held_read, await held_write
         axi.stalls(rng)
-        problems += read_problems(read_record, old, fall, label)
+        problems += read_problems(read_record, old, fall, phase, label)
         problems += write_problems(write_record, fall, label)
         problems += address_problems(axi.bursts[issued:], fall, rise, label)
         if held_read.resps != [am.OKAY] or held_read.words != [0]:
@@ -477,7 +732,7 @@ async def test_rst_holds_addresses(dut):
                 if (record.words, record.resps) != ([0], [am.OKAY]):
                     problems.append(f"{label}: read after the release gave {record.words} {record.resps}")
             else:
-                problems += read_problems(record, old, fall, label)
+                problems += read_problems(record, old, fall, phase, label)
         for record in writes:
             if record.address_cycle >= fall + 2:
                 written = record.data[0]
@@ -491,8 +746,7 @@ async def test_rst_holds_addresses(dut):
         if seen != written << 32:
             problems.append(f"{label}: image {seen:#034x} after the reset, written since {written:#010x} in IMAGE 1")
         await bench.wait_repair_done()
-    axi.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -532,8 +786,7 @@ async def test_first_address_after_rst(dut):
         elif write is None and image:
             problems.append(f"{label}: image {image:#x} after the reset")
         await bench.wait_repair_done()
-    axi.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -581,8 +834,7 @@ async def test_axi_rst_update_waiting(dut):
     dut._log.info(f"outcomes (BIRA new, LBIST new): {sorted(outcomes)}")
     if {lbist for _, lbist in outcomes} != {False, True}:
         problems.append(f"stimulus: the sweep gave only the outcomes {sorted(outcomes)}")
-    resets.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -629,8 +881,7 @@ async def test_trst_at_delivery(dut):
         outcomes.append(int(applied))
         jtag.shadow[am.CAP] = seen
     dut._log.info(f"applied by delay: {''.join(map(str, outcomes))}")
-    axi.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -676,8 +927,7 @@ async def test_rst_with_tap_updates(dut):
         outcomes.append(count)
         jtag.shadow[am.CAP], jtag.shadow[am.LBIST] = cap, lbist
     dut._log.info(f"updates counted after the reset, by delay: {''.join(map(str, outcomes))}")
-    axi.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
 @cocotb.test()
@@ -739,11 +989,11 @@ async def test_capture_in_clk_reset(dut):
         reset_released(bench, jtag)
         await jtag.idle(30)
         await bench.wait_repair_done()
-    axi.check()
-    finish(problems)
+    finish(problems + axi.violations)
 
 
-TESTS = ["test_axi_rst_in_pkt_out_read", "test_axi_rst_in_pkt_in_burst", "test_rst_holds_addresses",
+TESTS = ["test_axi_rst_in_pkt_out_read", "test_axi_rst_in_pkt_in_burst", "test_axi_rst_between_edges",
+         "test_rst_at_view_fetch", "test_rst_holds_addresses",
          "test_first_address_after_rst", "test_axi_rst_update_waiting", "test_trst_at_delivery",
          "test_rst_with_tap_updates", "test_capture_in_clk_reset"]
 

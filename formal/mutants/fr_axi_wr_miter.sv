@@ -1,6 +1,7 @@
 // Original and mutated AXI write channels side by side on the same inputs
 module fr_axi_wr_miter (
     input wire        clk,
+    input wire        axi_rst_n,
     input wire        port_rst_in_n,
     input wire        core_rst_in_n,
     input wire        port_open,
@@ -45,6 +46,7 @@ module fr_axi_wr_miter (
 
   wire core_rst_n = core_sync_q;
 
+  wire [31:0] gold_beat_data;
   wire        gold_awready;
   wire        gold_wready;
   wire [ 3:0] gold_bid;
@@ -57,6 +59,7 @@ module fr_axi_wr_miter (
   wire        gold_upd_req;
   wire [ 2:0] gold_upd_seg;
 
+  wire [31:0] gate_beat_data;
   wire        gate_awready;
   wire        gate_wready;
   wire [ 3:0] gate_bid;
@@ -71,6 +74,7 @@ module fr_axi_wr_miter (
 
   fr_axi_wr u_gold (
       .clk          (clk),
+      .axi_rst_n    (axi_rst_n),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
       .core_rst_n   (core_rst_n),
@@ -91,6 +95,7 @@ module fr_axi_wr_miter (
       .axi_bresp    (gold_bresp),
       .axi_bvalid   (gold_bvalid),
       .axi_bready   (axi_bready),
+      .beat_data    (gold_beat_data),
       .source_active(source_active),
       .lbist_busy   (lbist_busy),
       .pk_cut       (pk_cut),
@@ -106,6 +111,7 @@ module fr_axi_wr_miter (
 
   fr_axi_wr_mutant u_gate (
       .clk          (clk),
+      .axi_rst_n    (axi_rst_n),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
       .core_rst_n   (core_rst_n),
@@ -126,6 +132,7 @@ module fr_axi_wr_miter (
       .axi_bresp    (gate_bresp),
       .axi_bvalid   (gate_bvalid),
       .axi_bready   (axi_bready),
+      .beat_data    (gate_beat_data),
       .source_active(source_active),
       .lbist_busy   (lbist_busy),
       .pk_cut       (pk_cut),
@@ -139,17 +146,24 @@ module fr_axi_wr_miter (
       .upd_grant    (upd_grant)
   );
 
+  // The beat data leaves the unit for the queue and the image, where it is
+  // taken only with a strobe, so it must agree whenever a strobe is high.
+  wire gold_strobe = gold_in_store || gold_in_push || (gold_image_we != 16'd0) || gold_in_strobe_cut;
+  wire same_data = !gold_strobe || (gold_beat_data == gate_beat_data);
+
   wire same_ports = (gold_awready == gate_awready) && (gold_wready == gate_wready) &&
       (gold_bid == gate_bid) && (gold_bresp == gate_bresp) && (gold_bvalid == gate_bvalid) &&
       (gold_in_store == gate_in_store) && (gold_in_push == gate_in_push) &&
       (gold_in_strobe_cut == gate_in_strobe_cut) && (gold_image_we == gate_image_we) &&
-      (gold_upd_req == gate_upd_req) && (gold_upd_seg == gate_upd_seg);
+      (gold_upd_req == gate_upd_req) && (gold_upd_seg == gate_upd_seg) && same_data;
 
-  // Every register but the beat address and the gap count is the same in both
-  // copies. The address is loaded by each address handshake and read only
-  // with a beat, so the copies may hold different addresses only while no
-  // burst is open. The gap count is cleared while the port sees rst_n low, so
-  // the copies may hold different counts only then.
+  // Every register but the beat address, the gap count and the W register
+  // payload is the same in both copies. The address is loaded by each address
+  // handshake and read only with a beat, so the copies may hold different
+  // addresses only while no burst is open. The gap count is cleared while the
+  // port sees rst_n low, so the copies may hold different counts only then.
+  // The payload has no reset and loads whenever WREADY is high, so it is
+  // matched only while it holds a beat.
   wire same_state =
       (u_gold.busy_q == u_gate.busy_q) && (u_gold.data_q == u_gate.data_q) &&
       (u_gold.queue_q == u_gate.queue_q) && (u_gold.drop_q == u_gate.drop_q) &&
@@ -157,7 +171,9 @@ module fr_axi_wr_miter (
       (u_gold.id_q == u_gate.id_q) && (u_gold.wready_q == u_gate.wready_q) &&
       (u_gold.bvalid_q == u_gate.bvalid_q) && (u_gold.bresp_q == u_gate.bresp_q) &&
       (u_gold.req_q == u_gate.req_q) && (u_gold.grant_q == u_gate.grant_q) &&
-      (u_gold.seg_q == u_gate.seg_q);
+      (u_gold.seg_q == u_gate.seg_q) && (u_gold.beat_valid_q == u_gate.beat_valid_q);
+  wire same_beat = (u_gold.beat_data_q == u_gate.beat_data_q) &&
+      (u_gold.beat_strb_q == u_gate.beat_strb_q) && (u_gold.beat_last_q == u_gate.beat_last_q);
   wire same_word = (u_gold.word_q == u_gate.word_q);
   wire same_gap = (u_gold.gap_q == u_gate.gap_q);
 
@@ -166,7 +182,8 @@ module fr_axi_wr_miter (
       assert (same_ports);
 `ifdef MATCH_STATE
       assert (same_state);
-      if (!same_word) assert (!u_gold.busy_q && !u_gold.data_q && !u_gold.wready_q);
+      if (u_gold.beat_valid_q) assert (same_beat);
+      if (!same_word) assert (!u_gold.busy_q && !u_gold.data_q && !u_gold.beat_valid_q);
       if (!same_gap) assert (!core_rst_n);
 `endif
     end

@@ -1,7 +1,8 @@
 // AXI4 subordinate for in-field access. The port's handshake and response
 // state runs on the interconnect's reset, while the image, the queues and the
 // update bus behind it run on rst_n, so a reset of either side alone ends
-// cleanly. The port takes both resets through synchronizers, so what it sends
+// cleanly. Every AXI input reaches the logic behind the port through a port
+// flop, and the port sees both resets through synchronizers, so what it sends
 // to the queues changes only at clk edges. Register bursts reach the segments
 // through the image and the update bus, and queue bursts feed the head and
 // drain the returned words.
@@ -212,6 +213,7 @@ module fr_axi (
   assign axi_rlast   = port_rlast && axi_rst_n;
 
   // write channels
+  wire [FR_WORD_W-1:0] beat_data;
   wire in_store;
   wire in_push;
   wire in_strobe_cut;
@@ -225,6 +227,7 @@ module fr_axi (
       .AXI_ID_W(AXI_ID_W)
   ) u_wr (
       .clk          (clk),
+      .axi_rst_n    (axi_rst_n),
       .port_rst_n   (port_rst_n),
       .port_open    (port_open),
       .core_rst_n   (core_rst_n),
@@ -245,6 +248,7 @@ module fr_axi (
       .axi_bresp    (axi_bresp),
       .axi_bvalid   (port_bvalid),
       .axi_bready   (axi_bready),
+      .beat_data    (beat_data),
       .source_active(source_active),
       .lbist_busy   (lbist_busy),
       .pk_cut       (pk_cut),
@@ -270,6 +274,7 @@ module fr_axi (
       .AXI_ID_W(AXI_ID_W)
   ) u_rd (
       .clk        (clk),
+      .axi_rst_n  (axi_rst_n),
       .port_rst_n (port_rst_n),
       .port_open  (port_open),
       .core_rst_n (core_rst_n),
@@ -302,7 +307,7 @@ module fr_axi (
       .clk         (clk),
       .rst_n       (rst_n),
       .image_we    (image_we),
-      .image_wdata (axi_wdata),
+      .image_wdata (beat_data),
       .image       (image),
       .tap_wr_valid(tap_wr_valid),
       .tap_wr_data (tap_wr_data),
@@ -322,7 +327,7 @@ module fr_axi (
       .rst_n      (rst_n),
       .store      (in_store),
       .push       (in_push),
-      .push_data  (axi_wdata),
+      .push_data  (beat_data),
       .flush      (pk_cut || in_strobe_cut),
       .room_next  (in_room_next),
       .held       (in_held),

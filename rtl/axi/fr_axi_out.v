@@ -108,7 +108,7 @@ module fr_axi_out (
     if (read_ptr_q == e[PTR_W-1:0]) head_word = head_word | entries[FR_WORD_W*e+:FR_WORD_W];
   end
 
-  assign empty = ({1'b0, free_q} + {{FR_AXI_RET_W{1'b0}}, stage_valid_q} == {1'b0, FREE_ALL});
+  assign empty = stage_valid_q ? (free_q == FREE_ALL - 1'b1) : (free_q == FREE_ALL);
   assign head  = head_word;
   assign free  = free_q;
 

@@ -1,9 +1,14 @@
-// AXI read channels. One burst is taken at a time, and each beat is fetched
-// into the registered R channel as soon as the previous one has gone. A burst
-// that starts in PKT_OUT takes one queue word per beat, and a register burst
-// reads the address of each beat through the register decode.
+// AXI read channels. Beats are fetched one per edge into a buffer of four
+// while it has room, whatever RREADY does, and the next address is taken on the
+// edge that fetches the last beat of a burst, so the beats of several bursts can
+// wait, each entry with its own RID and RLAST. A burst that starts in PKT_OUT
+// takes one queue word per beat, and a register burst reads the address of each
+// beat through the register decode. A beat is offered two edges after its
+// fetch, so that a reset seen on either of those edges can still fail it,
+// because its word may have been taken as rst_n fell.
 module fr_axi_rd (
     clk,
+    axi_rst_n,
     port_rst_n,
     port_open,
     core_rst_n,
@@ -37,8 +42,11 @@ module fr_axi_rd (
   localparam WORD_ADDR_W = FR_AXI_ADDR_W - 2;
   localparam [WORD_ADDR_W-1:0] WORD_PKT_IN = FR_AXI_PKT_IN[FR_AXI_ADDR_W-1:2];
   localparam [WORD_ADDR_W-1:0] WORD_PKT_OUT = FR_AXI_PKT_OUT[FR_AXI_ADDR_W-1:2];
+  localparam BEATS = 4;
+  localparam SLOT_W = 2;
 
   input wire clk;
+  input wire axi_rst_n;
   input wire port_rst_n;
   input wire port_open;
   input wire core_rst_n;
@@ -69,7 +77,6 @@ module fr_axi_rd (
   input wire [FR_WORD_W-1:0] out_head;
   output wire out_pop;
 
-  reg busy_q;
   reg fetch_q;
   reg queue_q;
   reg fail_q;
@@ -77,15 +84,32 @@ module fr_axi_rd (
   reg [WORD_ADDR_W-1:0] word_q;
   reg [7:0] left_q;
   reg [AXI_ID_W-1:0] id_q;
-  reg rvalid_q;
-  reg [1:0] rresp_q;
-  reg rlast_q;
 
-  // handshakes, closed while the port sees rst_n low
-  assign axi_arready = port_open && core_rst_n && !busy_q;
-  wire ar_take = axi_arvalid && axi_arready;
-  wire r_take = rvalid_q && axi_rready;
-  wire fetch = fetch_q && (!rvalid_q || axi_rready);
+  // Beat buffer. The pointers carry a wrap bit: fetched beats run from
+  // read_ptr_q to write_ptr_q, and those from read_ptr_q to ripe_ptr_q are
+  // offered. young_q marks fetches on the last two edges, not yet offered.
+  reg [SLOT_W:0] write_ptr_q;
+  reg [SLOT_W:0] ripe_ptr_q;
+  reg [SLOT_W:0] read_ptr_q;
+  reg [1:0] young_q;
+  reg [1:0] young_fail_q;
+  reg [BEATS-1:0] beat_fail_q;
+  wire head_last;
+
+  wire [SLOT_W-1:0] write_slot = write_ptr_q[SLOT_W-1:0];
+  wire [SLOT_W-1:0] ripe_slot = ripe_ptr_q[SLOT_W-1:0];
+  wire [SLOT_W-1:0] read_slot = read_ptr_q[SLOT_W-1:0];
+  wire full = (write_ptr_q == {~read_ptr_q[SLOT_W], read_slot});
+  wire ripen = young_q[1];
+
+  // Handshakes, closed while the port sees rst_n low. The next address can
+  // come on the edge that fetches the last beat of the burst before it.
+  wire beat_last = (left_q == 8'd0);
+  assign axi_arready = port_open && core_rst_n && (!fetch_q || (beat_last && !full));
+  assign axi_rvalid  = (ripe_ptr_q != read_ptr_q);
+  wire ar_take = axi_arvalid && axi_arready && axi_rst_n;
+  wire r_take = axi_rvalid && axi_rready && axi_rst_n;
+  wire fetch = fetch_q && !full;
 
   // first address
   wire [WORD_ADDR_W-1:0] ar_word = axi_araddr[FR_AXI_ADDR_W-1:2];
@@ -95,76 +119,109 @@ module fr_axi_rd (
   wire ar_pkt_in = (ar_word >= WORD_PKT_IN) && !ar_pkt_out;
   wire ar_refused = !axi_en || !ar_form_ok || ar_pkt_in;
 
-  // Beat. One fetched in the cycle in which rst_n falls can take some bits of
-  // the register or queue word before the reset and some after it, which only
-  // a cycle of read latency would avoid.
+  // Beat at the fetch edge. A queue burst keeps its first address, where the
+  // register decode reads zero, so the two sources can simply be ORed.
   wire beat_fail = fail_q || !core_rst_n || (queue_q ? out_empty : !reg_ok);
-  wire [FR_WORD_W-1:0] beat_data = beat_fail ? {FR_WORD_W{1'b0}} : (queue_q ? out_head : reg_data);
-  wire beat_last = (left_q == 8'd0);
+  wire [FR_WORD_W-1:0] beat_data = reg_data | ({FR_WORD_W{queue_q}} & out_head);
 
   always @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
-      busy_q <= 1'b0;
       fetch_q <= 1'b0;
       queue_q <= 1'b0;
-      fail_q <= 1'b0;
-      incr_q <= 1'b0;
-      word_q <= {WORD_ADDR_W{1'b0}};
-      left_q <= 8'd0;
-      id_q <= {AXI_ID_W{1'b0}};
-      rvalid_q <= 1'b0;
-      rresp_q <= FR_AXI_RESP_OKAY;
-      rlast_q <= 1'b0;
+      fail_q  <= 1'b0;
+      incr_q  <= 1'b0;
     end else begin
-      busy_q <= ar_take || (busy_q && !(r_take && rlast_q));
-
       if (ar_take) begin
         fetch_q <= 1'b1;
         queue_q <= ar_pkt_out;
-        fail_q <= ar_refused;
-        incr_q <= ar_incr;
-        word_q <= ar_word;
-        left_q <= axi_arlen;
-        id_q <= axi_arid;
+        fail_q  <= ar_refused;
+        incr_q  <= ar_incr && !ar_pkt_out;
       end else begin
-        if (busy_q && !core_rst_n) fail_q <= 1'b1;
+        if (!core_rst_n) fail_q <= 1'b1;
         if (fetch) begin
           fetch_q <= !beat_last;
-          left_q  <= left_q - 1'b1;
-          if (incr_q) word_q <= word_q + 1'b1;
         end
-      end
-
-      if (fetch) begin
-        rvalid_q <= 1'b1;
-        rresp_q  <= beat_fail ? FR_AXI_RESP_SLVERR : FR_AXI_RESP_OKAY;
-        rlast_q  <= beat_last;
-      end else if (r_take) begin
-        rvalid_q <= 1'b0;
-        rlast_q  <= 1'b0;
       end
     end
   end
 
-  // read data, loaded only with a beat
-  wire data_clk;
-  reg [FR_WORD_W-1:0] rdata_q;
+  // burst address, length and ID, loaded with the address
+  always @(posedge clk) begin
+    if (ar_take) begin
+      word_q <= ar_word;
+      left_q <= axi_arlen;
+      id_q   <= axi_arid;
+    end else if (fetch) begin
+      left_q <= left_q - 1'b1;
+      if (incr_q) word_q <= word_q + 1'b1;
+    end
+  end
 
-  fr_cg u_rdata_cg (
-      .clk        (clk),
-      .enable     (fetch),
-      .test_enable(1'b0),
-      .gclk       (data_clk)
-  );
+  // A beat fails when the port sees rst_n low on either edge after its fetch,
+  // and its flag is settled as it is offered.
+  always @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      write_ptr_q <= {(SLOT_W + 1) {1'b0}};
+      ripe_ptr_q <= {(SLOT_W + 1) {1'b0}};
+      read_ptr_q <= {(SLOT_W + 1) {1'b0}};
+      young_q <= 2'b00;
+      young_fail_q <= 2'b00;
+      beat_fail_q <= {BEATS{1'b0}};
+    end else begin
+      young_q <= {young_q[0], fetch};
+      young_fail_q[1] <= young_fail_q[0] || !core_rst_n;
+      if (fetch) begin
+        young_fail_q[0] <= beat_fail;
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (ripen) begin
+        beat_fail_q[ripe_slot] <= young_fail_q[1] || !core_rst_n;
+        ripe_ptr_q <= ripe_ptr_q + 1'b1;
+      end
+      if (r_take) read_ptr_q <= read_ptr_q + 1'b1;
+    end
+  end
 
-  always @(posedge data_clk) rdata_q <= beat_data;
+  // beat words, last flags and RIDs, one gated entry each
+  localparam ENTRY_W = AXI_ID_W + 1 + FR_WORD_W;
+  wire [BEATS*ENTRY_W-1:0] entries;
 
-  assign out_pop = fetch && queue_q && !beat_fail;
-  assign reg_word = word_q;
-  assign axi_rid = id_q;
-  assign axi_rdata = rdata_q;
-  assign axi_rresp = rresp_q;
-  assign axi_rlast = rlast_q;
-  assign axi_rvalid = rvalid_q;
+  genvar k;
+  generate
+    for (k = 0; k < BEATS; k = k + 1) begin : g_beat
+      wire beat_clk;
+      reg [ENTRY_W-1:0] beat_q;
+
+      fr_cg u_beat_cg (
+          .clk        (clk),
+          .enable     (fetch && (write_slot == k)),
+          .test_enable(1'b0),
+          .gclk       (beat_clk)
+      );
+
+      always @(posedge beat_clk) beat_q <= {id_q, beat_last, beat_data};
+
+      assign entries[ENTRY_W*k+:ENTRY_W] = beat_q;
+    end
+  endgenerate
+
+  // Head beat. A failed beat reads zero, so its word is masked here.
+  reg [ENTRY_W-1:0] head;
+  integer e;
+
+  always @(*) begin
+    head = {ENTRY_W{1'b0}};
+    for (e = 0; e < BEATS; e = e + 1)
+    if (read_slot == e[SLOT_W-1:0])
+      head = head | (entries[ENTRY_W*e+:ENTRY_W] & {{(AXI_ID_W + 1) {1'b1}}, {FR_WORD_W{!beat_fail_q[e]}}});
+  end
+
+  assign head_last = head[FR_WORD_W];
+  assign out_pop   = fetch && queue_q && !beat_fail;
+  assign reg_word  = word_q;
+  assign axi_rid   = head[ENTRY_W-1-:AXI_ID_W];
+  assign axi_rdata = head[FR_WORD_W-1:0];
+  assign axi_rresp = beat_fail_q[read_slot] ? FR_AXI_RESP_SLVERR : FR_AXI_RESP_OKAY;
+  assign axi_rlast = axi_rvalid && head_last;
 
 endmodule

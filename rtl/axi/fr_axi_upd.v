@@ -51,7 +51,12 @@ module fr_axi_upd (
 
   // Image bytes. Each gate also opens while rst_n is low, because a simulator
   // applies the asynchronous reset only on an edge, and a reset that is low
-  // from time zero would otherwise leave a byte at its initial value.
+  // from time zero would otherwise leave a byte at its initial value. A byte
+  // is held inverted and set by the reset, because the library's flops with
+  // an asynchronous reset have an inverted output only, and the inverters
+  // then sit once on the write data instead of on every image bit.
+  wire [FR_WORD_W-1:0] image_wdata_n = ~image_wdata;
+
   genvar b;
   generate
     for (b = 0; b < IMAGE_BYTES; b = b + 1) begin : g_byte
@@ -66,11 +71,11 @@ module fr_axi_upd (
       );
 
       always @(posedge byte_clk or negedge rst_n) begin
-        if (!rst_n) byte_q <= 8'd0;
-        else byte_q <= image_wdata[8*(b%4)+:8];
+        if (!rst_n) byte_q <= 8'hFF;
+        else byte_q <= image_wdata_n[8*(b%4)+:8];
       end
 
-      assign image[8*b+:8] = byte_q;
+      assign image[8*b+:8] = ~byte_q;
     end
   endgenerate
 
@@ -79,12 +84,21 @@ module fr_axi_upd (
   reg slot_valid_q;
   reg [FR_NUM_SEGS-1:0] slot_seg_q;
   reg [FR_NUM_SEGS-1:0] valid_q;
+  reg axi_armed_q;
+
+  // The port drops a waiting UPDATE only once it sees rst_n low, two edges
+  // after the fall, and rst_n can already be high again by then. So after a
+  // reset we grant no request until we have seen the port without one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) axi_armed_q <= 1'b0;
+    else if (!upd_req) axi_armed_q <= 1'b1;
+  end
 
   wire gap_free = (gap_q == {GAP_W{1'b0}});
   wire tap_arrive = |tap_wr_valid;
   wire send_slot = gap_free && slot_valid_q;
   wire send_tap = gap_free && !slot_valid_q && tap_arrive;
-  wire send_axi = gap_free && !slot_valid_q && !tap_arrive && upd_req;
+  wire send_axi = gap_free && !slot_valid_q && !tap_arrive && upd_req && axi_armed_q;
   wire send = send_slot || send_tap || send_axi;
   wire slot_fill = tap_arrive && !send_tap;
 

@@ -1,11 +1,14 @@
-// AXI write channels. One burst is taken at a time. Its first address decides
-// whether it is a PKT_IN queue burst, a register burst or a burst refused whole,
-// and a refused or cut burst takes and drops its remaining beats. An UPDATE beat
-// waits here until the update bus sends it, and the B response of its burst
-// comes FR_UPD_GAP cycles after that pulse. WREADY is registered, so every
-// readiness below is worked out for the next cycle.
+// AXI write channels. One burst is taken at a time, and its first address
+// decides whether it is a PKT_IN queue burst, a register burst or a burst
+// refused whole. Every W beat lands in a one-beat register first, and the decode
+// below works on that register, so the queue, the image and the update request
+// see port flops only, whatever the master does between edges. The register
+// passes its beat on when the consumer is ready (wready_q, worked out a cycle
+// ahead), and an UPDATE beat then waits for its pulse and FR_UPD_GAP more cycles
+// before the B response.
 module fr_axi_wr (
     clk,
+    axi_rst_n,
     port_rst_n,
     port_open,
     core_rst_n,
@@ -26,6 +29,7 @@ module fr_axi_wr (
     axi_bresp,
     axi_bvalid,
     axi_bready,
+    beat_data,
     source_active,
     lbist_busy,
     pk_cut,
@@ -60,6 +64,7 @@ module fr_axi_wr (
   localparam [FR_AXI_UPDATE_SEG_W-1:0] SEG_LAST = LAST_SEG[FR_AXI_UPDATE_SEG_W-1:0];
 
   input wire clk;
+  input wire axi_rst_n;
   input wire port_rst_n;
   input wire port_open;
   input wire core_rst_n;
@@ -82,6 +87,9 @@ module fr_axi_wr (
   output wire [1:0] axi_bresp;
   output wire axi_bvalid;
   input wire axi_bready;
+
+  // W register towards the queue and the image
+  output wire [FR_WORD_W-1:0] beat_data;
 
   // packet path
   input wire source_active;
@@ -114,14 +122,30 @@ module fr_axi_wr (
   reg [FR_AXI_UPDATE_SEG_W-1:0] seg_q;
   reg [GAP_W-1:0] gap_q;
 
+  // W register
+  reg beat_valid_q;
+  reg [FR_WORD_W-1:0] beat_data_q;
+  reg [3:0] beat_strb_q;
+  reg beat_last_q;
+
   // The port's own state stays out of rst_n, which it sees two edges late
   // through core_rst_n. While that is low no address is taken, and a burst in
   // flight takes and drops its remaining beats, so the master still gets its
   // response.
   assign axi_awready = port_open && core_rst_n && !busy_q;
-  wire aw_take = axi_awvalid && axi_awready;
-  wire w_take = axi_wvalid && wready_q;
-  wire b_take = bvalid_q && axi_bready;
+  wire beat_pass = beat_valid_q && wready_q;
+
+  // The first W beat may come on the edge of its address handshake, which
+  // keeps the gap between PKT_IN bursts at two cycles. The register loads
+  // whenever a beat can be taken, from flops only.
+  wire beat_open = beat_valid_q ? (wready_q && !beat_last_q) : (data_q || axi_awready);
+  assign axi_wready = beat_valid_q ? (wready_q && !beat_last_q) : (data_q || (axi_awready && axi_awvalid));
+
+  // A master reset by axi_rst_n drops its VALIDs between edges, so every take
+  // is gated with the raw reset as well. The W take reaches beat_valid_q alone.
+  wire aw_take = axi_awvalid && axi_awready && axi_rst_n;
+  wire w_take = axi_wvalid && axi_wready && axi_rst_n;
+  wire b_take = bvalid_q && axi_bready && axi_rst_n;
 
   // first address
   wire [WORD_ADDR_W-1:0] aw_word = axi_awaddr[FR_AXI_ADDR_W-1:2];
@@ -134,30 +158,30 @@ module fr_axi_wr (
   wire aw_refused = !axi_en || !aw_form_ok || aw_pkt_out || (aw_pkt_in && aw_in_refused);
 
   // beat decode
-  wire beat_live = w_take && !drop_q && core_rst_n;
-  wire strobe_full = (axi_wstrb == 4'hF);
+  wire beat_live = beat_pass && !drop_q && core_rst_n;
+  wire strobe_full = (beat_strb_q == 4'hF);
   wire beat_image = (word_q[WORD_ADDR_W-1:IMAGE_SEL_W] == WORD_IMAGE[WORD_ADDR_W-1:IMAGE_SEL_W]);
   wire beat_update = (word_q == WORD_UPDATE);
-  wire seg_ok = (axi_wdata[FR_AXI_UPDATE_SEG_W-1:0] <= SEG_LAST);
+  wire seg_ok = (beat_data_q[FR_AXI_UPDATE_SEG_W-1:0] <= SEG_LAST);
   wire update_ok = beat_update && strobe_full && seg_ok;
   wire reg_beat_err = !beat_image && !update_ok;
   wire queue_beat_err = !strobe_full || pk_cut;
-  wire beat_err = w_take && !drop_q && (queue_q ? queue_beat_err : reg_beat_err);
+  wire beat_err = beat_pass && !drop_q && (queue_q ? queue_beat_err : reg_beat_err);
 
   // A cut drops the rest of a PKT_IN burst: a grant or a source change from
   // the head, or a beat with partial strobes.
-  assign in_store = w_take && queue_q && !drop_q;
+  assign in_store = beat_pass && queue_q && !drop_q;
   assign in_push = beat_live && queue_q && strobe_full && !pk_cut;
   assign in_strobe_cut = beat_live && queue_q && !strobe_full;
   wire queue_cut = data_q && queue_q && !drop_q && (pk_cut || in_strobe_cut);
 
   wire upd_take = beat_live && !queue_q && update_ok;
   wire image_take = beat_live && !queue_q && beat_image;
-  wire [IMAGE_BYTES-1:0] image_strobes = {{(IMAGE_BYTES - 4) {1'b0}}, axi_wstrb} << (4 * word_q[IMAGE_SEL_W-1:0]);
+  wire [IMAGE_BYTES-1:0] image_strobes = {{(IMAGE_BYTES - 4) {1'b0}}, beat_strb_q} << (4 * word_q[IMAGE_SEL_W-1:0]);
   assign image_we = image_take ? image_strobes : {IMAGE_BYTES{1'b0}};
 
   // next burst state
-  wire data_next = aw_take || (data_q && !(w_take && axi_wlast));
+  wire data_next = aw_take || (data_q && !(beat_pass && beat_last_q));
   wire queue_next = aw_take ? aw_pkt_in : queue_q;
   wire drop_next = aw_take ? aw_refused : (drop_q || queue_cut || !core_rst_n);
   wire err_next = aw_take ? 1'b0 : (err_q || beat_err || (busy_q && !core_rst_n));
@@ -176,6 +200,8 @@ module fr_axi_wr (
     else gap_next = gap_q;
   end
 
+  // wready_q says that the consumer takes a beat at the next edge. WREADY and
+  // the pass are made from it, so both come from flops only.
   wire respond = busy_q && !bvalid_q && !data_next && !req_next && (gap_next == {GAP_W{1'b0}});
   wire wready_next = data_next && (drop_next || (queue_next ? in_room_next : !req_next));
 
@@ -196,6 +222,7 @@ module fr_axi_wr (
       grant_q <= 1'b0;
       seg_q <= {FR_AXI_UPDATE_SEG_W{1'b0}};
       gap_q <= {GAP_W{1'b0}};
+      beat_valid_q <= 1'b0;
     end else begin
       busy_q <= aw_take || (busy_q && !b_take);
       data_q <= data_next;
@@ -206,16 +233,17 @@ module fr_axi_wr (
       req_q <= req_next;
       grant_q <= upd_grant;
       gap_q <= gap_next;
+      beat_valid_q <= w_take || (beat_valid_q && !beat_pass);
 
       if (aw_take) begin
         incr_q <= aw_incr;
         word_q <= aw_word;
         id_q   <= axi_awid;
-      end else if (w_take && incr_q) begin
+      end else if (beat_pass && incr_q) begin
         word_q <= word_q + 1'b1;
       end
 
-      if (upd_take) seg_q <= axi_wdata[FR_AXI_UPDATE_SEG_W-1:0];
+      if (upd_take) seg_q <= beat_data_q[FR_AXI_UPDATE_SEG_W-1:0];
 
       if (respond) begin
         bvalid_q <= 1'b1;
@@ -226,7 +254,25 @@ module fr_axi_wr (
     end
   end
 
-  assign axi_wready = wready_q;
+  // The beat's payload loads at every edge at which a beat can be taken,
+  // taken or not, so no master input reaches its enable and beat_valid_q
+  // alone decides.
+  wire beat_clk;
+
+  fr_cg u_beat_cg (
+      .clk        (clk),
+      .enable     (beat_open),
+      .test_enable(1'b0),
+      .gclk       (beat_clk)
+  );
+
+  always @(posedge beat_clk) begin
+    beat_data_q <= axi_wdata;
+    beat_strb_q <= axi_wstrb;
+    beat_last_q <= axi_wlast;
+  end
+
+  assign beat_data = beat_data_q;
   assign axi_bid = id_q;
   assign axi_bresp = bresp_q;
   assign axi_bvalid = bvalid_q;

@@ -13,6 +13,8 @@ module fr_axi_chk #(
     input logic [          7:0] axi_awlen,
     input logic                 axi_awvalid,
     input logic                 axi_awready,
+    input logic [         31:0] axi_wdata,
+    input logic [          3:0] axi_wstrb,
     input logic                 axi_wlast,
     input logic                 axi_wvalid,
     input logic                 axi_wready,
@@ -45,6 +47,7 @@ module fr_axi_chk #(
     input logic                 source_active,
     input logic                 lbist_busy,
     input logic                 in_strobe_cut,
+    input logic                 in_store,
     input logic                 in_push,
     input logic [         15:0] image_we,
     input logic [          2:0] in_count,
@@ -60,9 +63,20 @@ module fr_axi_chk #(
     input logic                 wr_queue,
     input logic                 wr_drop,
     input logic [          2:0] wr_gap,
+    input logic                 wr_beat_valid,
+    input logic                 wr_beat_pass,
+    input logic [         31:0] wr_beat_data,
+    input logic [          3:0] wr_beat_strb,
+    input logic                 wr_beat_last,
     input logic                 rd_fetch,
     input logic                 rd_fetch_now,
     input logic                 rd_queue,
+    input logic                 rd_beat_fail,
+    input logic [         31:0] rd_beat_data,
+    input logic                 rd_beat_last,
+    input logic [          2:0] rd_write_ptr,
+    input logic [          2:0] rd_ripe_ptr,
+    input logic [          2:0] rd_read_ptr,
     input logic                 out_pop,
     input logic                 out_empty
 );
@@ -104,6 +118,7 @@ module fr_axi_chk #(
   logic [         8:0] rd_beats_q;
   logic [         7:0] rd_len_q;
   logic [AXI_ID_W-1:0] rd_id_q;
+  wire                 rd_fetch_last = rd_fetch_now && rd_beats_q == {1'b0, rd_len_q};
   logic                wr_core_reset_q;
   logic                rd_core_reset_q;
   logic                grant_seen_q;
@@ -138,10 +153,11 @@ module fr_axi_chk #(
       if (ar_take) rd_core_reset_q <= 1'b0;
       else if (rd_open_q && !core_rst_n) rd_core_reset_q <= 1'b1;
 
+      // the first W beat can come on the edge of its address
       if (aw_take) begin
         wr_open_q  <= 1'b1;
-        wr_last_q  <= 1'b0;
-        wr_beats_q <= '0;
+        wr_last_q  <= w_take && axi_wlast;
+        wr_beats_q <= {8'd0, w_take};
         wr_len_q   <= axi_awlen;
         wr_id_q    <= axi_awid;
       end else begin
@@ -150,14 +166,16 @@ module fr_axi_chk #(
         if (b_take) wr_open_q <= 1'b0;
       end
 
+      // the read burst whose beats are being fetched; the next address can
+      // come on the edge that fetches the last beat
       if (ar_take) begin
         rd_open_q  <= 1'b1;
         rd_beats_q <= '0;
         rd_len_q   <= axi_arlen;
         rd_id_q    <= axi_arid;
       end else begin
-        if (r_take) rd_beats_q <= rd_beats_q + 1'b1;
-        if (r_take && axi_rlast) rd_open_q <= 1'b0;
+        if (rd_fetch_now) rd_beats_q <= rd_beats_q + 1'b1;
+        if (rd_fetch_last) rd_open_q <= 1'b0;
       end
     end
   end
@@ -184,16 +202,24 @@ module fr_axi_chk #(
       axi_rlast
   ));
 
-  // one burst each way, one B after the last W beat
+  // one write burst at a time, reads after the last fetch, one B after the last W beat
   a_aw_one_burst :
   assert property (@(posedge clk) disable iff (!port_checking) aw_take |-> !wr_open_q);
 
-  a_ar_one_burst :
-  assert property (@(posedge clk) disable iff (!port_checking) ar_take |-> !rd_open_q);
+  a_ar_after_last_fetch :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      ar_take |-> !rd_open_q || rd_fetch_last);
+
+  a_fetch_in_burst :
+  assert property (@(posedge clk) disable iff (!port_checking) rd_fetch_now |-> rd_open_q);
+
+  a_fetch_last_flag :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_fetch_now |-> rd_beat_last == (rd_beats_q == {1'b0, rd_len_q}));
 
   a_w_in_burst :
   assert property (@(posedge clk) disable iff (!port_checking)
-      axi_wready |-> wr_open_q && !wr_last_q);
+      axi_wready |-> (wr_open_q && !wr_last_q) || aw_take);
 
   a_b_after_last :
   assert property (@(posedge clk) disable iff (!port_checking)
@@ -209,21 +235,12 @@ module fr_axi_chk #(
   // the master's own WLAST, so that a testbench error shows here
   a_master_wlast :
   assert property (@(posedge clk) disable iff (!port_checking)
-      w_take |-> axi_wlast == (wr_beats_q == {1'b0, wr_len_q}));
+      w_take |-> axi_wlast == (aw_take ? (axi_awlen == 8'd0) : (wr_beats_q == {1'b0, wr_len_q})));
 
-  // RLAST on the last beat, RID of the burst
-  a_r_in_burst :
-  assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid |-> rd_open_q);
-
+  // RLAST is low while RVALID is low; RLAST and RID of each beat are checked
+  // against the read buffer model below
   a_rlast_idle :
   assert property (@(posedge clk) disable iff (!port_checking) !axi_rvalid |-> !axi_rlast);
-
-  a_rlast :
-  assert property (@(posedge clk) disable iff (!port_checking)
-      axi_rvalid |-> axi_rlast == (rd_beats_q == {1'b0, rd_len_q}));
-
-  a_rid :
-  assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid |-> axi_rid == rd_id_q);
 
   a_rresp :
   assert property (@(posedge clk) disable iff (!port_checking)
@@ -265,6 +282,11 @@ module fr_axi_chk #(
       !core_rst_n
   ) |-> !upd_req);
 
+  // A request that stands as rst_n falls is dropped by the port only two edges
+  // later, and the update bus must not send it once rst_n has risen again.
+  a_no_grant_in_core_reset :
+  assert property (@(posedge clk) disable iff (!port_reset_seen) !core_rst_n |-> !upd_grant);
+
   // The queues must see the port's strobes change at clk edges only, so the
   // port's reset may fall between edges only while rst_n is low too.
   time clk_edge_time;
@@ -285,7 +307,7 @@ module fr_axi_chk #(
 
   a_read_fails_in_core_reset :
   assert property (@(posedge clk) disable iff (!port_checking)
-      rd_fetch_now && (rd_core_reset_q || !core_rst_n) |=> axi_rresp == FR_AXI_RESP_SLVERR);
+      rd_fetch_now && (rd_core_reset_q || !core_rst_n) |-> rd_beat_fail);
 
   a_swallowed_update_fails :
   assert property (@(posedge clk) disable iff (!port_checking)
@@ -301,6 +323,106 @@ module fr_axi_chk #(
   ) && $past(
       port_rst_n, 2
   ));
+
+  // W register: a beat enters only by a handshake, with the payload the master
+  // drove then, and stays until it is passed on. Nothing behind the port moves
+  // without a beat passed on.
+  a_w_beat_from_take :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      !w_take && !(wr_beat_valid && !wr_beat_pass) |=> !wr_beat_valid);
+
+  a_w_beat_payload :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      w_take |=> wr_beat_valid && wr_beat_data == $past(
+      axi_wdata
+  ) && wr_beat_strb == $past(
+      axi_wstrb
+  ) && wr_beat_last == $past(
+      axi_wlast
+  ));
+
+  a_w_no_overwrite :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      wr_beat_valid && !wr_beat_pass |-> !axi_wready);
+
+  a_w_beat_held :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      wr_beat_valid && !wr_beat_pass |=> wr_beat_valid && $stable(
+      wr_beat_data
+  ) && $stable(
+      wr_beat_strb
+  ) && $stable(
+      wr_beat_last
+  ));
+
+  a_w_pass_held :
+  assert property (@(posedge clk) disable iff (!port_reset_seen)
+      in_store || in_push || image_we != '0 |-> wr_beat_valid && wr_beat_pass);
+
+  // R buffer against a model of its beats: at most four, one fetch per edge
+  // into a free entry, offered in order from the second edge after the fetch
+  // with the payload of the fetch, and failed when the port saw rst_n low on
+  // either of those edges.
+  localparam int BEATS = 4;
+
+  logic [BEATS-1:0][        31:0] model_data_q;
+  logic [BEATS-1:0][AXI_ID_W-1:0] model_id_q;
+  logic [BEATS-1:0]               model_last_q;
+  logic [BEATS-1:0]               model_fail_q;
+  logic [BEATS-1:0][         1:0] model_age_q;
+  logic [      2:0]               model_write_q;
+  logic [      2:0]               model_read_q;
+
+  wire  [      1:0]               model_head = model_read_q[1:0];
+  wire  [      2:0]               model_count = model_write_q - model_read_q;
+  wire  [      2:0]               rd_held = rd_write_ptr - rd_read_ptr;
+  wire                            model_ripe = model_count != 0 && model_age_q[model_head] == 2'd2;
+
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      model_write_q <= '0;
+      model_read_q  <= '0;
+      for (int b = 0; b < BEATS; b++) model_age_q[b] <= 2'd2;
+    end else begin
+      for (int b = 0; b < BEATS; b++) begin
+        if (model_age_q[b] != 2'd2) begin
+          model_age_q[b]  <= model_age_q[b] + 1'b1;
+          model_fail_q[b] <= model_fail_q[b] || !core_rst_n;
+        end
+      end
+      if (rd_fetch_now) begin
+        model_data_q[model_write_q[1:0]] <= rd_beat_data;
+        model_last_q[model_write_q[1:0]] <= rd_beats_q == {1'b0, rd_len_q};
+        model_id_q[model_write_q[1:0]] <= rd_id_q;
+        model_fail_q[model_write_q[1:0]] <= rd_beat_fail;
+        model_age_q[model_write_q[1:0]] <= 2'd0;
+        model_write_q <= model_write_q + 1'b1;
+      end
+      if (r_take) model_read_q <= model_read_q + 1'b1;
+    end
+  end
+
+  a_r_count :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      int'(rd_held) <= BEATS && rd_held == model_count);
+
+  a_r_fetch_room :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_fetch_now |-> int'(rd_held) < BEATS);
+
+  a_r_offer_ripe :
+  assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid == model_ripe);
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      axi_rvalid |-> axi_rlast == model_last_q[model_head] && axi_rid == model_id_q[model_head] &&
+      (model_fail_q[model_head] ?
+      axi_rresp == FR_AXI_RESP_SLVERR && axi_rdata == '0 :
+      axi_rresp == FR_AXI_RESP_OKAY && axi_rdata == model_data_q[model_head]));
+
+  a_r_ripe_pointer :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_ripe_ptr - rd_read_ptr <= rd_held);
 
   // The image leaves reset clear, also after a reset held low from time zero
   wire image_clear = (image == '0);
@@ -434,6 +556,20 @@ module fr_axi_chk #(
   cov_address_before_core_reset_seen :
   cover property (@(posedge clk) disable iff (!port_checking) !rst_n && address_take);
 
+  cov_w_beat_waits :
+  cover property (@(posedge clk) disable iff (!port_checking)
+      wr_beat_valid && !wr_beat_pass && axi_wvalid);
+
+  cov_ar_on_last_fetch :
+  cover property (@(posedge clk) disable iff (!port_checking) ar_take && rd_open_q);
+
+  cov_r_buffer_full :
+  cover property (@(posedge clk) disable iff (!port_checking) int'(rd_held) == BEATS);
+
+  cov_r_late_fail :
+  cover property (@(posedge clk) disable iff (!port_checking)
+      model_ripe && model_fail_q[model_head] && !rd_beat_fail && !core_rst_n);
+
   cov_update_pulse_swallowed :
   cover property (@(posedge clk) disable iff (!port_checking) grant_seen_q && upd_valid == '0);
 
@@ -452,6 +588,8 @@ bind fr_axi fr_axi_chk #(
     .axi_awlen      (axi_awlen),
     .axi_awvalid    (axi_awvalid),
     .axi_awready    (axi_awready),
+    .axi_wdata      (axi_wdata),
+    .axi_wstrb      (axi_wstrb),
     .axi_wlast      (axi_wlast),
     .axi_wvalid     (axi_wvalid),
     .axi_wready     (axi_wready),
@@ -484,6 +622,7 @@ bind fr_axi fr_axi_chk #(
     .source_active  (source_active),
     .lbist_busy     (lbist_busy),
     .in_strobe_cut  (in_strobe_cut),
+    .in_store       (in_store),
     .in_push        (in_push),
     .image_we       (image_we),
     .in_count       (in_held),
@@ -499,9 +638,20 @@ bind fr_axi fr_axi_chk #(
     .wr_queue       (u_wr.queue_q),
     .wr_drop        (u_wr.drop_q),
     .wr_gap         (u_wr.gap_q),
+    .wr_beat_valid  (u_wr.beat_valid_q),
+    .wr_beat_pass   (u_wr.beat_pass),
+    .wr_beat_data   (u_wr.beat_data_q),
+    .wr_beat_strb   (u_wr.beat_strb_q),
+    .wr_beat_last   (u_wr.beat_last_q),
     .rd_fetch       (u_rd.fetch_q),
     .rd_fetch_now   (u_rd.fetch),
     .rd_queue       (u_rd.queue_q),
+    .rd_beat_fail   (u_rd.beat_fail),
+    .rd_beat_data   (u_rd.beat_data),
+    .rd_beat_last   (u_rd.beat_last),
+    .rd_write_ptr   (u_rd.write_ptr_q),
+    .rd_ripe_ptr    (u_rd.ripe_ptr_q),
+    .rd_read_ptr    (u_rd.read_ptr_q),
     .out_pop        (out_pop),
     .out_empty      (out_empty)
 );

@@ -80,7 +80,7 @@ reaches every register and the packet path with no tester.
   unconfigured head or a configuration with compare mode. ABORT, a count of completed patterns and
   a capture-fault bit; LBIST busy and fail in the top segment and on two status outputs.
 - AXI access (`fr_axi`): an AXI4 subordinate on `clk` (12-bit address, 32-bit data, INCR and
-  FIXED bursts, one write and one read burst at a time, a beat per cycle) with its own reset
+  FIXED bursts, a beat per cycle, one write burst at a time and read bursts back to back) with its own reset
   `axi_rst_n` and an enable `axi_en`. Registers give the IDCODE, a STATUS word, a 128-bit write
   image sent to any segment by UPDATE, and the read view of every segment. The TAP's updates and
   UPDATE writes share one registered update bus with pulses at least 4 cycles apart, and an
@@ -153,39 +153,39 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
-| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,822 cells, 204 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 204 ps, `fr_axi`; `fr_host` 315 ps; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps); missed by the whole `fr_top` on this revision, 181 ps on an `fr_host` input-framing path whose RTL has not changed (217 ps on the revision before, 307 ps before the AXI port, and 368 and 355 ps then under two harmless rewrites made on copies). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
+| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,968 cells, 593 ps slack | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 414 ps, on a path from a memory enable input to a RAM address between the port budgets. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 667 ps there. Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.88 points below, seeds 10 and 15), 97.41 on seed 11, and 0.06 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.70 percent of lines and 96.74 percent of branches (8-job CI run of this revision), every cover point of the verification plan hit (those of `fr_lbist` and `fr_axi` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 48 in the table (24 control, 24 data path), as run by CI on this revision: 39 killed, 7 proved equivalent (M26 by eqy; M17, M19, M31, M05, M51 and M54 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M47 to M54 were drawn over the lines added or changed for AXI access (all eight fell in `fr_axi`): M49 first survived and is killed by the RLAST check that the specification now states, M51 (a reset value of the beat address, read only inside a burst) is proved, and M54 (the reset value of the UPDATE gap count), killed before, is proved now that the port leaves every reset with its view of `rst_n` low, which clears the count at the first edge (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.70 percent of lines and 96.74 percent of branches (8-job CI run of the revision before), every cover point of the verification plan hit (those of `fr_lbist` and `fr_axi` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Mutants | every one killed, at most two waived | 47 in the table (23 control, 24 data path); as run by CI on the revision before, with M49 still in it: 39 killed, 7 proved equivalent (M26 by eqy; M17, M19, M31, M05, M51 and M54 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M47 to M54 were drawn over the lines added or changed for AXI access (all eight fell in `fr_axi`): M49 left the table when the read buffer removed its line, M51 (a reset value of the beat address, read only inside a burst) is proved, and M54 (the reset value of the UPDATE gap count), killed before, is proved now that the port leaves every reset with its view of `rst_n` low, which clears the count at the first edge (`dv/mutants.tsv`) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs; the 2-node run pairs of the reload-only and no-row builds, added after the CI run, equal to the model when run alone | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision's code: 17.4 minutes (1,044 s), 211 passed, 0 failed (lint 13 s, elab 9 s, `make test` 762 s with 206 passed and 7 expected failures, coverage 3 s, mutants 236 s, formal 474 s beside test and mutants), while the gate-level test shared the machine for its first minutes. The 2-job run was not made on this revision; the revision before took 58.6 minutes (3,516 s) with 2 jobs pinned to two cores | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on the revision before: 17.4 minutes (1,044 s), 211 passed, 0 failed (lint 13 s, elab 9 s, `make test` 762 s with 206 passed and 7 expected failures, coverage 3 s, mutants 236 s, formal 474 s beside test and mutants), while the gate-level test shared the machine for its first minutes. The 2-job run was not made on that revision; the one before it took 58.6 minutes (3,516 s) with 2 jobs pinned to two cores | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
 
 | Unit | Configuration | Cells | Slack (ps) | Borrow (ps) |
 | --- | --- | --- | --- | --- |
-| `fr_host` | default | 6,282 | 315 | 0 |
+| `fr_host` | default | 6,387 | 520 | 0 |
 | `fr_node` | per-core slot | 2,194 | 264 | 0 |
 | `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
 | `fr_cap` | default | 1,309 | 856 | 0 |
 | `fr_tap` | default | 7,879 | 1,156 | 0 |
-| `fr_axi` | default | 3,822 | 204 | 0 |
+| `fr_axi` | default | 3,968 | 593 | 0 |
 | `fr_lbist` | default | 1,482 | 753 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,568 | 691 | 0 |
-| `fr_top` | default, whole design | 84,831 | 181 | 0 |
+| `fr_top` | default, whole design | 85,991 | 414 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
@@ -198,9 +198,9 @@ are trees, so every group keeps more than 400 ps alone.
 slack at the slow (WC) or fast (BC) corner; `fr_axi` stops at clock tree synthesis (see the known
 issues). The SDC cuts `clk`/`tck` paths only into the synchronizer flops, cuts `axi_en` and
 `axi_rst_n`, which are asynchronous and reach only a synchronizer, and bounds the handshake data by
-one `clk` period, so any other crossing is timed and fails. `fr_tap`, `fr_fuse` and `fr_axi` were laid
-out on the RTL of this revision, each alone. `fr_host` was laid out on the revision before (its RTL and
-its 6,282 cells are unchanged). `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
+one `clk` period, so any other crossing is timed and fails. `fr_host` and `fr_axi` were laid
+out on the RTL of this revision, each alone, and `fr_tap` and `fr_fuse` on the revision before, whose
+RTL of those units is the same as now. `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
 revision, `fr_coll` on the release 1.0 revision and `fr_wrap` on the revision that adds the core
 wrapper. Since then `fr_lbist` and `fr_mbist` changed in comments only. The other units were laid
 out on earlier revisions whose RTL of that unit is the same as now.
@@ -216,17 +216,17 @@ out on earlier revisions whose RTL of that unit is the same as now.
 | `fr_mbist` | 3,188 / 4,754 | 605 / 901 | 27 / 27 |
 | `fr_fuse` | 4,568 / 6,142 | 428 / 681 | 26 / 28 |
 | `fr_tap` | 7,879 / 10,828 | 977 / 1,200 | 36 / 31 |
-| `fr_host` | 6,282 / 7,909 | 102 / 676 | 22 / 21 |
+| `fr_host` | 6,387 / 7,856 | 257 / 664 | 23 / 29 |
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
-small memory list (52,877 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
+small memory list (52,877 cells on the revision before) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
 the TAP test of IDCODE, BYPASS and the snapshot passes. The control outputs include `core_se` and
 `core_mode`, and `otp_addr` and `otp_bit` are checked from the third cycle in reset, because a reset
 clears them at its third `clk` edge. The testbench holds the AXI inputs idle
 and `axi_rst_n` low there, and the AXI handshake outputs count as control outputs. Both tests passed
-on this revision (7.4 minutes), on the revision that adds the core wrapper's outputs and on the release 1.0
+on the revision before (7.4 minutes), on the revision that adds the core wrapper's outputs and on the release 1.0
 revision; they were not run on the logic BIST revision. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
@@ -335,9 +335,11 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
-- `fr_axi` does not pass `make pnr`, after three layouts of the design. All stopped at clock tree
-  synthesis on hold repair. The layout of this revision reached the flow's hold-buffer limit after
-  1,219 buffers at -27 ps, its best figure. In the earlier two: its 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word,
+- `fr_axi` does not pass `make pnr`, after four layouts of the design. All stopped at clock tree
+  synthesis on hold repair. The layout of this revision, in which the W register takes the write
+  data from the ports behind a clock gate, missed hold at 508 endpoints before repair (-186 ps, on
+  the returned words' stage register) and reached the flow's hold-buffer limit after 1,255 buffers at -123 ps. The best figure
+  is that of the revision before, -27 ps after 1,219 buffers. In the first two: its 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word,
   and the read data) raise the clock latency, while many flops take a port almost straight (the
   write data reaches 256 image and PKT_IN bits, and the TAP update data, the returned words and the
   resets reach others), so 666 endpoints miss hold before repair (-172 ps). The better layout, with
@@ -347,7 +349,7 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   falling edge passed (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in
   synthesis), but it is not in the design, because it leaves the SoC fabric half a cycle to deliver
   the AXI inputs.
-- `fr_axi` is 3,822 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
+- `fr_axi` is 3,968 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
 - Bus efficiency from PKT_IN is 0.7 to 0.9 points below the pad figure where the pads reach about
   99.8 percent (closest 0.88 points, seeds 10 and 15), so the one-point budget holds with little
@@ -374,9 +376,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   what the OTP macro does with it is not specified. The OTP model samples only at `clk` edges, so
   `test_clk_reset_mid_pulse` cannot check a cut in the first cycle of a pulse, nor an `rst_n` pulse
   shorter than a cycle.
-- The whole `fr_top` misses the 188 ps setup target in `make synth` on this revision at 181 ps, on an
-  `fr_host` input-framing path (`word_data_q` to `frame_left_q`) whose RTL has not changed; `fr_host`
-  alone keeps 315 ps, and the same RTL gave 217 ps in the whole design on the revision before.
 - Reset-domain crossings: `make lint` runs Verilator's SYNCASYNCNET on the RTL, which flags a reset
   read as data inside a flop but not a crossing through continuous assignments. No tool here checks
   those; every reset boundary of `fr_top` (the AXI port and its queues, both TAP crossings, the TAP
@@ -388,28 +387,31 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   (the specification's loss windows, design review D14); UPD_COUNT shows a lost update. A source that
   kept an unacknowledged update and sent it again after the destination reset would close the first
   window. The TAP stress models the window, but no seed hits it.
-- The AXI port sees `rst_n` two `clk` edges late: accesses on those edges act as if made just before
-  the reset, a write there is answered OKAY although the reset clears what it wrote, and a read beat
-  taken on the edge at which `rst_n` falls can show each bit of RDATA and RRESP from before or after the
-  reset (for example SLVERR with data bits set). Only a cycle of read latency would avoid the last one,
-  so software must not trust a read that overlaps `rst_n`.
-- The port samples the AXI inputs as synchronous inputs. A master that drops its VALIDs, RREADY or
-  WSTRB between `clk` edges as `axi_rst_n` asserts (AXI allows an asynchronous ARESETn) can leave the
-  PKT_IN count and pointers, the image bytes of that beat, a waiting UPDATE, or PKT_OUT's free count
-  each with or without that change; the specification requires inputs that change at `clk` edges and
-  an `axi_rst_n` of at least two cycles, since a shorter pulse can pass the port's synchronizer
-  unseen.
-- The CI run of this revision shared the machine with the gate-level test for its first minutes, so its
-  time is not of an idle machine, and no 2-job run was made on this revision.
+- The AXI port sees `rst_n` two `clk` edges late, so a write beat that it passes on in those two
+  cycles is answered OKAY although the reset clears what it wrote. Read beats fetched then fail
+  with SLVERR and zero data (the specification states both).
+- When `axi_rst_n` falls, up to five PKT_OUT words can be lost: the four fetched beats that wait for
+  their R handshake and one more fetched on the edges before the port sees the reset. Software
+  cannot tell how many, so it treats the packets still being returned as lost (the specification
+  states the bound, design review D24).
+- A read beat fetched on the edge at which `rst_n` falls keeps its whole word only because the reset
+  reaches the port's synchronizer through one flop and the beat's data flops through a register and
+  the read mux, and a W beat on the edge at which `axi_rst_n` falls is whole only because the W
+  register sees the reset before the master's own reset changes WDATA (design review D26). Both rest
+  on path length, which zero-delay simulation cannot show and no check here measures.
+- The last CI run, on the revision before, shared the machine with the gate-level test for its first
+  minutes, so its time is not of an idle machine, and no 2-job run was made on that revision.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
   run through `make regression` only.
-- `make regression` on this revision: the gate-level tests and the six TAP stress seeds passed, each
+- `make regression` on the revision before: the gate-level tests and the six TAP stress seeds passed, each
   run alone, and the other 22 items were run once with eight jobs (16.3 minutes): 21 passed, and
   `test_mem_default_list_regression[default]` failed in the testbench, not the design. It runs every
   default-list memory test in one simulation, and with `test_clk_reset_mid_pulse` added the results
   file name built from the test names is longer than the file system allows, so its verdict is
-  unknown. `test_clk_reset_mid_pulse` on the default list passed when run alone.
+  unknown. `test_clk_reset_mid_pulse` on the default list passed when run alone. The runner now cuts a
+  results label past 120 characters and adds a hash, and with it the three default-list items
+  (`default`, `norow`, `reload`) passed, run with one job (26.5 minutes).
