@@ -571,7 +571,12 @@ it (design review D18). A W beat goes into a one-beat register whose valid
 flop alone decides the handshake; its data flops load from a clock gate whose
 enable is made of port flops, so they never disagree with that flop about
 the enable. The write decode, the PKT_IN push, the image strobes and the
-UPDATE request all work from the register. On the read side every beat is
+UPDATE request all work from the register. The other handshakes reach one flop each
+as well: the AW take opens the data phase, the AR take starts the fetches,
+the B take clears BVALID and the R take sets one flop that the read pointer adds in. The
+address fields load at every edge at which AWREADY or ARREADY is high, taken
+or not, so a take that the reset cuts short leaves no flop with another
+burst (design review D27). On the read side every beat is
 fetched into a four-entry buffer on an edge that port flops decide, and
 PKT_OUT pops only there. A beat waits two edges before it is offered, because
 only then does the port's two-flop view of ``rst_n`` cover the edge of the
@@ -596,18 +601,21 @@ register nor the buffer adds a gap between bursts (design review D25).
      - After
    * - ``fr_axi``
      -
-     - 3,844 cells, 220 ps slack
+     - 3,977 cells, 510 ps slack
    * - ``fr_host``
      - 6,056 cells, 309 ps slack
-     - 6,282 cells, 315 ps slack
+     - 6,387 cells, 520 ps slack
    * - ``fr_top``
      - 81,264 cells, 307 ps slack
-     - 85,130 cells, 217 ps slack
+     - 85,192 cells, 444 ps slack
 
 The 32 PKT_OUT words alone are 1,024 flops behind 32 clock gates, and the
 image, the PKT_IN words, the read view mux and the registered update bus hold
-most of the rest. The host grows by its source
-mux, the shadow fields and the credit counters. The gates cost the layout:
+most of the rest, and the W register and the read buffer add about 150
+cells. The host grows by its source mux, the shadow fields and the credit
+counters, and by about 100 cells where its next pad framing is worked out for
+each outcome of the head's decision, which keeps the framing off the worst
+path of the whole design. The gates cost the layout:
 ``make pnr`` of ``fr_axi`` stops at clock tree synthesis, because the gated
 tree's latency leaves the flops that take a port straight, mainly from the
 write data, short of hold by more than the flow buffers. The README lists

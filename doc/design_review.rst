@@ -474,6 +474,57 @@ Found during design
        The architecture states the assumption and the layout constraints say
        why ``axi_rst_n`` is not timed.
      - None; zero-delay simulation cannot show either race
+   * - D27
+     - Review of the mended port: ``axi_rst_n`` falls just before the edge
+       of a PKT_IN address handshake that comes with its first W beat, right
+       after an IMAGE burst. About twenty flops took the AW handshake, so
+       with unequal paths from the reset some saw it and some did not, and
+       the beat could be passed on with the previous burst's decode: the
+       PKT_IN header went into IMAGE word 3. On the read side a STATUS read
+       split the same way popped a PKT_OUT word outside any PKT_OUT read.
+     - medium
+     - Each handshake now reaches one flop alone: the AW take ``data_q``,
+       the AR take ``fetch_q``, the W take the W register's valid flop and
+       the B take ``bvalid_q``. The burst fields load at every edge at which
+       AWREADY or ARREADY is high, taken or not, a beat is passed on only
+       inside a data phase, and the R take sets one flop that the read
+       pointer adds in until the next edge, so a cut take changes one flop
+       or none. The specification states what an
+       address taken at the fall does.
+     - The failing case was run in a directed bench with the slower flops
+       forced, outside the repository; zero-delay simulation cannot show a
+       split. ``test_axi_unit``, ``test_reset_crossings``,
+       ``test_axi_access`` and the mutant miter of ``fr_axi_wr`` (M51, M54)
+       run on the change
+   * - D28
+     - Review of the mended port: the specification said that ``axi_rst_n``
+       alone changes no queue, while a W beat at the fall may carry any WSTRB,
+       and a partial strobe cuts the burst and empties PKT_IN. It also said
+       that writes on the first two edges after ``rst_n`` falls act as if
+       made before it, while a PKT_IN address there is refused because
+       SOURCE already reads 0.
+     - low
+     - The specification now says that beats passed on after ``axi_rst_n``
+       falls act as any beat does, with the resend from IN_TAKEN after a
+       cut, and that a PKT_IN address on those two edges is refused.
+     - None; specification statements
+   * - D29
+     - Review of the bound checker: a cover point of a read beat failed
+       after its fetch could never be hit, and nothing asserted that a
+       fetch happens on every edge with room or that the next address is
+       ready on the last fetch, so a port that lost the overlap passed.
+       The read failure is checked against the port's own view of
+       ``rst_n``, so a port that saw the reset early would pass the checker.
+     - low
+     - The cover point now keeps the fetch-time result per beat, and
+       ``a_r_fetch_each_edge`` and ``a_ar_ready_on_last_fetch`` are added.
+       The words of beats fetched before the fall are checked by the tests,
+       not the checker. Several assertions (``a_bresp``, ``a_rresp``,
+       ``a_rlast_idle``, ``a_no_beat_in_core_reset``) restate the expression
+       they check and stay as guards against an edit of it.
+     - ``fr_axi_chk`` in every AXI test; ``test_axi_unit``:
+       ``test_core_reset_fetch``, ``test_read_overlap``;
+       ``test_reset_crossings``: ``test_rst_at_view_fetch``
 
 Review of the later architecture changes
 ----------------------------------------

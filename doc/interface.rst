@@ -2531,7 +2531,9 @@ whatever the master does, and every count agrees with its pointers.
        Write handshakes on the first two ``clk`` edges after ``rst_n`` falls
        are handled as if they came just before it: the reset clears what a
        write beat wrote, and an UPDATE whose pulse was sent whole and whose
-       response comes then is answered OKAY. Every read beat fetched on or
+       response comes then is answered OKAY. A PKT_IN address taken on those
+       edges is checked against SOURCE as it reads then, after the reset, so
+       the burst is refused with SLVERR. Every read beat fetched on or
        after the first ``clk`` edge after ``rst_n`` falls completes with
        SLVERR and reads zero, and a beat fetched before that edge keeps its
        whole word and its response, also when it is offered after the reset.
@@ -2552,13 +2554,18 @@ whatever the master does, and every count agrees with its pointers.
        handshake while ``axi_rst_n`` is low. A W beat whose handshake meets
        the fall is taken whole or not at all, with the WDATA and WSTRB that
        the master drives at that edge, which can be any value if the master
-       changes them as it is reset. The port state goes on to the second
+       changes them as it is reset. An address whose handshake meets the fall
+       is likewise taken whole or not at all, with the address, length and
+       burst fields driven at that edge. The port state goes on to the second
        ``clk`` edge after the fall, where it is reset, so a beat in the W
        register reaches PKT_IN or the image if it is passed on by that edge,
        that edge included, and is dropped otherwise, and the port can fetch read beats on those edges.
        From then on the port has no response pending, as the interconnect is
-       reset with it. The queues, the image, IN_TAKEN and the packet path are
-       not changed, so queued PKT_IN words go on to the head. An UPDATE write
+       reset with it. Apart from the beats passed on by that edge, which act
+       as any beat does (a partial strobe among them cuts the burst and
+       empties PKT_IN, and software resends from IN_TAKEN), the queues, the
+       image, IN_TAKEN and the packet path are not changed, so queued PKT_IN
+       words go on to the head. An UPDATE write
        whose pulse has not been sent by that edge is dropped, and one whose
        pulse has been sent stands. The PKT_OUT words of fetched beats that no
        R handshake delivered before ``axi_rst_n`` fell are lost, and no other

@@ -152,26 +152,30 @@ module fr_axi_wr_miter (
   wire same_data = !gold_strobe || (gold_beat_data == gate_beat_data);
 
   wire same_ports = (gold_awready == gate_awready) && (gold_wready == gate_wready) &&
-      (gold_bid == gate_bid) && (gold_bresp == gate_bresp) && (gold_bvalid == gate_bvalid) &&
+      (gold_bvalid == gate_bvalid) && (!gold_bvalid || (gold_bid == gate_bid && gold_bresp == gate_bresp)) &&
       (gold_in_store == gate_in_store) && (gold_in_push == gate_in_push) &&
       (gold_in_strobe_cut == gate_in_strobe_cut) && (gold_image_we == gate_image_we) &&
-      (gold_upd_req == gate_upd_req) && (gold_upd_seg == gate_upd_seg) && same_data;
+      (gold_upd_req == gate_upd_req) && (!gold_upd_req || gold_upd_seg == gate_upd_seg) && same_data;
 
   // Every register but the beat address, the gap count and the W register
-  // payload is the same in both copies. The address is loaded by each address
-  // handshake and read only with a beat, so the copies may hold different
-  // addresses only while no burst is open. The gap count is cleared while the
+  // payload is the same in both copies. The address is loaded at every edge
+  // with AWREADY high and read only with a beat, so the copies may hold
+  // different addresses only while no burst is open. The gap count is cleared while the
   // port sees rst_n low, so the copies may hold different counts only then.
   // The payload has no reset and loads whenever WREADY is high, so it is
   // matched only while it holds a beat.
   wire same_state =
-      (u_gold.busy_q == u_gate.busy_q) && (u_gold.data_q == u_gate.data_q) &&
+      (u_gold.data_q == u_gate.data_q) && (u_gold.resp_q == u_gate.resp_q) &&
       (u_gold.queue_q == u_gate.queue_q) && (u_gold.drop_q == u_gate.drop_q) &&
-      (u_gold.err_q == u_gate.err_q) && (u_gold.incr_q == u_gate.incr_q) &&
-      (u_gold.id_q == u_gate.id_q) && (u_gold.wready_q == u_gate.wready_q) &&
-      (u_gold.bvalid_q == u_gate.bvalid_q) && (u_gold.bresp_q == u_gate.bresp_q) &&
-      (u_gold.req_q == u_gate.req_q) && (u_gold.grant_q == u_gate.grant_q) &&
-      (u_gold.seg_q == u_gate.seg_q) && (u_gold.beat_valid_q == u_gate.beat_valid_q);
+      (u_gold.err_q == u_gate.err_q) && (u_gold.wready_q == u_gate.wready_q) &&
+      (u_gold.bvalid_q == u_gate.bvalid_q) && (u_gold.req_q == u_gate.req_q) &&
+      (u_gold.grant_q == u_gate.grant_q) && (u_gold.beat_valid_q == u_gate.beat_valid_q);
+
+  // The burst fields, the UPDATE segment and the response have no reset and
+  // agree while they are read: inside a burst, with a request, with BVALID.
+  wire gold_busy = u_gold.data_q || u_gold.resp_q || u_gold.bvalid_q;
+  wire same_fields = (!gold_busy || (u_gold.id_q == u_gate.id_q && u_gold.incr_q == u_gate.incr_q)) &&
+      (!u_gold.req_q || u_gold.seg_q == u_gate.seg_q) && (!u_gold.bvalid_q || u_gold.bresp_q == u_gate.bresp_q);
   wire same_beat = (u_gold.beat_data_q == u_gate.beat_data_q) &&
       (u_gold.beat_strb_q == u_gate.beat_strb_q) && (u_gold.beat_last_q == u_gate.beat_last_q);
   wire same_word = (u_gold.word_q == u_gate.word_q);
@@ -182,8 +186,9 @@ module fr_axi_wr_miter (
       assert (same_ports);
 `ifdef MATCH_STATE
       assert (same_state);
+      assert (same_fields);
       if (u_gold.beat_valid_q) assert (same_beat);
-      if (!same_word) assert (!u_gold.busy_q && !u_gold.data_q && !u_gold.beat_valid_q);
+      if (!same_word) assert (!u_gold.data_q && !u_gold.resp_q && !u_gold.bvalid_q && !u_gold.beat_valid_q);
       if (!same_gap) assert (!core_rst_n);
 `endif
     end

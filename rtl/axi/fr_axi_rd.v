@@ -86,11 +86,16 @@ module fr_axi_rd (
   reg [AXI_ID_W-1:0] id_q;
 
   // Beat buffer. The pointers carry a wrap bit: fetched beats run from
-  // read_ptr_q to write_ptr_q, and those from read_ptr_q to ripe_ptr_q are
+  // read_ptr to write_ptr_q, and those from read_ptr to ripe_ptr_q are
   // offered. young_q marks fetches on the last two edges, not yet offered.
+  // The R take reaches one flop, read_taken_q, which the read pointer adds
+  // to its base until the next edge folds it in, so a take that axi_rst_n
+  // cuts short changes one flop or none.
   reg [SLOT_W:0] write_ptr_q;
   reg [SLOT_W:0] ripe_ptr_q;
-  reg [SLOT_W:0] read_ptr_q;
+  reg [SLOT_W:0] read_base_q;
+  reg read_taken_q;
+  wire [SLOT_W:0] read_ptr = read_base_q + {{SLOT_W{1'b0}}, read_taken_q};
   reg [1:0] young_q;
   reg [1:0] young_fail_q;
   reg [BEATS-1:0] beat_fail_q;
@@ -98,15 +103,15 @@ module fr_axi_rd (
 
   wire [SLOT_W-1:0] write_slot = write_ptr_q[SLOT_W-1:0];
   wire [SLOT_W-1:0] ripe_slot = ripe_ptr_q[SLOT_W-1:0];
-  wire [SLOT_W-1:0] read_slot = read_ptr_q[SLOT_W-1:0];
-  wire full = (write_ptr_q == {~read_ptr_q[SLOT_W], read_slot});
+  wire [SLOT_W-1:0] read_slot = read_ptr[SLOT_W-1:0];
+  wire full = (write_ptr_q == {~read_ptr[SLOT_W], read_slot});
   wire ripen = young_q[1];
 
   // Handshakes, closed while the port sees rst_n low. The next address can
   // come on the edge that fetches the last beat of the burst before it.
   wire beat_last = (left_q == 8'd0);
   assign axi_arready = port_open && core_rst_n && (!fetch_q || (beat_last && !full));
-  assign axi_rvalid  = (ripe_ptr_q != read_ptr_q);
+  assign axi_rvalid  = (ripe_ptr_q != read_ptr);
   wire ar_take = axi_arvalid && axi_arready && axi_rst_n;
   wire r_take = axi_rvalid && axi_rready && axi_rst_n;
   wire fetch = fetch_q && !full;
@@ -124,30 +129,34 @@ module fr_axi_rd (
   wire beat_fail = fail_q || !core_rst_n || (queue_q ? out_empty : !reg_ok);
   wire [FR_WORD_W-1:0] beat_data = reg_data | ({FR_WORD_W{queue_q}} & out_head);
 
+  // The AR take reaches fetch_q alone. The burst fields load at every edge at
+  // which ARREADY is high, taken or not, so a take that axi_rst_n cuts short
+  // can never leave them with a different burst than fetch_q.
   always @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       fetch_q <= 1'b0;
       queue_q <= 1'b0;
       fail_q  <= 1'b0;
-      incr_q  <= 1'b0;
     end else begin
       if (ar_take) begin
         fetch_q <= 1'b1;
+      end else if (fetch) begin
+        fetch_q <= !beat_last;
+      end
+
+      if (axi_arready) begin
         queue_q <= ar_pkt_out;
         fail_q  <= ar_refused;
-        incr_q  <= ar_incr && !ar_pkt_out;
-      end else begin
-        if (!core_rst_n) fail_q <= 1'b1;
-        if (fetch) begin
-          fetch_q <= !beat_last;
-        end
+      end else if (!core_rst_n) begin
+        fail_q <= 1'b1;
       end
     end
   end
 
-  // burst address, length and ID, loaded with the address
+  // burst address, length, ID and increment
   always @(posedge clk) begin
-    if (ar_take) begin
+    if (axi_arready) begin
+      incr_q <= ar_incr && !ar_pkt_out;
       word_q <= ar_word;
       left_q <= axi_arlen;
       id_q   <= axi_arid;
@@ -163,7 +172,8 @@ module fr_axi_rd (
     if (!port_rst_n) begin
       write_ptr_q <= {(SLOT_W + 1) {1'b0}};
       ripe_ptr_q <= {(SLOT_W + 1) {1'b0}};
-      read_ptr_q <= {(SLOT_W + 1) {1'b0}};
+      read_base_q <= {(SLOT_W + 1) {1'b0}};
+      read_taken_q <= 1'b0;
       young_q <= 2'b00;
       young_fail_q <= 2'b00;
       beat_fail_q <= {BEATS{1'b0}};
@@ -178,7 +188,8 @@ module fr_axi_rd (
         beat_fail_q[ripe_slot] <= young_fail_q[1] || !core_rst_n;
         ripe_ptr_q <= ripe_ptr_q + 1'b1;
       end
-      if (r_take) read_ptr_q <= read_ptr_q + 1'b1;
+      read_base_q  <= read_ptr;
+      read_taken_q <= r_take;
     end
   end
 

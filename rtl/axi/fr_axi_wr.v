@@ -106,8 +106,8 @@ module fr_axi_wr (
   output wire [FR_AXI_UPDATE_SEG_W-1:0] upd_seg;
   input wire upd_grant;
 
-  reg busy_q;
   reg data_q;
+  reg resp_q;
   reg queue_q;
   reg drop_q;
   reg err_q;
@@ -131,9 +131,11 @@ module fr_axi_wr (
   // The port's own state stays out of rst_n, which it sees two edges late
   // through core_rst_n. While that is low no address is taken, and a burst in
   // flight takes and drops its remaining beats, so the master still gets its
-  // response.
-  assign axi_awready = port_open && core_rst_n && !busy_q;
-  wire beat_pass = beat_valid_q && wready_q;
+  // response. A burst is in its data phase (data_q), waiting to respond
+  // (resp_q) or offering its B.
+  wire busy = data_q || resp_q || bvalid_q;
+  assign axi_awready = port_open && core_rst_n && !busy;
+  wire beat_pass = beat_valid_q && wready_q && data_q;
 
   // The first W beat may come on the edge of its address handshake, which
   // keeps the gap between PKT_IN bursts at two cycles. The register loads
@@ -142,7 +144,9 @@ module fr_axi_wr (
   assign axi_wready = beat_valid_q ? (wready_q && !beat_last_q) : (data_q || (axi_awready && axi_awvalid));
 
   // A master reset by axi_rst_n drops its VALIDs between edges, so every take
-  // is gated with the raw reset as well. The W take reaches beat_valid_q alone.
+  // is gated with the raw reset as well, and each reaches one flop alone: the
+  // AW take data_q, the W take beat_valid_q and the B take bvalid_q. The
+  // address fields load at every edge at which AWREADY is high, taken or not.
   wire aw_take = axi_awvalid && axi_awready && axi_rst_n;
   wire w_take = axi_wvalid && axi_wready && axi_rst_n;
   wire b_take = bvalid_q && axi_bready && axi_rst_n;
@@ -180,11 +184,13 @@ module fr_axi_wr (
   wire [IMAGE_BYTES-1:0] image_strobes = {{(IMAGE_BYTES - 4) {1'b0}}, beat_strb_q} << (4 * word_q[IMAGE_SEL_W-1:0]);
   assign image_we = image_take ? image_strobes : {IMAGE_BYTES{1'b0}};
 
-  // next burst state
-  wire data_next = aw_take || (data_q && !(beat_pass && beat_last_q));
-  wire queue_next = aw_take ? aw_pkt_in : queue_q;
-  wire drop_next = aw_take ? aw_refused : (drop_q || queue_cut || !core_rst_n);
-  wire err_next = aw_take ? 1'b0 : (err_q || beat_err || (busy_q && !core_rst_n));
+  // Next burst state. While no burst is open, the state below is worked out
+  // as if the address on the bus were taken, and data_q decides.
+  wire data_stays = data_q && !(beat_pass && beat_last_q);
+  wire data_next = axi_awready || data_stays;
+  wire queue_next = axi_awready ? aw_pkt_in : queue_q;
+  wire drop_next = axi_awready ? aw_refused : (drop_q || queue_cut || !core_rst_n);
+  wire err_next = axi_awready ? 1'b0 : (err_q || beat_err || ((data_q || resp_q) && !core_rst_n));
 
   // UPDATE waiting for its pulse, then for FR_UPD_GAP cycles. The arbiter's
   // grant can change between edges as rst_n falls, so one flop takes it before
@@ -202,30 +208,26 @@ module fr_axi_wr (
 
   // wready_q says that the consumer takes a beat at the next edge. WREADY and
   // the pass are made from it, so both come from flops only.
-  wire respond = busy_q && !bvalid_q && !data_next && !req_next && (gap_next == {GAP_W{1'b0}});
+  wire respond = (data_q || resp_q) && !data_stays && !req_next && (gap_next == {GAP_W{1'b0}});
   wire wready_next = data_next && (drop_next || (queue_next ? in_room_next : !req_next));
 
   always @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
-      busy_q <= 1'b0;
       data_q <= 1'b0;
+      resp_q <= 1'b0;
       queue_q <= 1'b0;
       drop_q <= 1'b0;
       err_q <= 1'b0;
-      incr_q <= 1'b0;
       word_q <= {WORD_ADDR_W{1'b0}};
-      id_q <= {AXI_ID_W{1'b0}};
       wready_q <= 1'b0;
       bvalid_q <= 1'b0;
-      bresp_q <= FR_AXI_RESP_OKAY;
       req_q <= 1'b0;
       grant_q <= 1'b0;
-      seg_q <= {FR_AXI_UPDATE_SEG_W{1'b0}};
       gap_q <= {GAP_W{1'b0}};
       beat_valid_q <= 1'b0;
     end else begin
-      busy_q <= aw_take || (busy_q && !b_take);
-      data_q <= data_next;
+      data_q <= aw_take || data_stays;
+      resp_q <= (data_q || resp_q) && !data_stays && !respond;
       queue_q <= queue_next;
       drop_q <= drop_next;
       err_q <= err_next;
@@ -235,23 +237,29 @@ module fr_axi_wr (
       gap_q <= gap_next;
       beat_valid_q <= w_take || (beat_valid_q && !beat_pass);
 
-      if (aw_take) begin
-        incr_q <= aw_incr;
+      if (axi_awready) begin
         word_q <= aw_word;
-        id_q   <= axi_awid;
       end else if (beat_pass && incr_q) begin
         word_q <= word_q + 1'b1;
       end
 
-      if (upd_take) seg_q <= beat_data_q[FR_AXI_UPDATE_SEG_W-1:0];
 
       if (respond) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= (err_next || drop_next) ? FR_AXI_RESP_SLVERR : FR_AXI_RESP_OKAY;
       end else if (b_take) begin
         bvalid_q <= 1'b0;
       end
     end
+  end
+
+  // burst fields, the UPDATE segment and the response, read only inside a burst
+  always @(posedge clk) begin
+    if (axi_awready) begin
+      incr_q <= aw_incr;
+      id_q   <= axi_awid;
+    end
+    if (upd_take) seg_q <= beat_data_q[FR_AXI_UPDATE_SEG_W-1:0];
+    if (respond) bresp_q <= (err_next || drop_next) ? FR_AXI_RESP_SLVERR : FR_AXI_RESP_OKAY;
   end
 
   // The beat's payload loads at every edge at which a beat can be taken,

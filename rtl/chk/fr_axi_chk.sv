@@ -369,6 +369,7 @@ module fr_axi_chk #(
   logic [BEATS-1:0][AXI_ID_W-1:0] model_id_q;
   logic [BEATS-1:0]               model_last_q;
   logic [BEATS-1:0]               model_fail_q;
+  logic [BEATS-1:0]               model_fetch_fail_q;
   logic [BEATS-1:0][         1:0] model_age_q;
   logic [      2:0]               model_write_q;
   logic [      2:0]               model_read_q;
@@ -395,6 +396,7 @@ module fr_axi_chk #(
         model_last_q[model_write_q[1:0]] <= rd_beats_q == {1'b0, rd_len_q};
         model_id_q[model_write_q[1:0]] <= rd_id_q;
         model_fail_q[model_write_q[1:0]] <= rd_beat_fail;
+        model_fetch_fail_q[model_write_q[1:0]] <= rd_beat_fail;
         model_age_q[model_write_q[1:0]] <= 2'd0;
         model_write_q <= model_write_q + 1'b1;
       end
@@ -409,6 +411,16 @@ module fr_axi_chk #(
   a_r_fetch_room :
   assert property (@(posedge clk) disable iff (!port_checking)
       rd_fetch_now |-> int'(rd_held) < BEATS);
+
+  // one fetch on every edge with room, and the next address ready on the
+  // edge that fetches the last beat
+  a_r_fetch_each_edge :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_open_q && int'(rd_held) < BEATS |-> rd_fetch_now);
+
+  a_ar_ready_on_last_fetch :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      rd_fetch_last && core_rst_n |-> axi_arready);
 
   a_r_offer_ripe :
   assert property (@(posedge clk) disable iff (!port_checking) axi_rvalid == model_ripe);
@@ -568,7 +580,7 @@ module fr_axi_chk #(
 
   cov_r_late_fail :
   cover property (@(posedge clk) disable iff (!port_checking)
-      model_ripe && model_fail_q[model_head] && !rd_beat_fail && !core_rst_n);
+      model_ripe && model_fail_q[model_head] && !model_fetch_fail_q[model_head]);
 
   cov_update_pulse_swallowed :
   cover property (@(posedge clk) disable iff (!port_checking) grant_seen_q && upd_valid == '0);
@@ -651,7 +663,7 @@ bind fr_axi fr_axi_chk #(
     .rd_beat_last   (u_rd.beat_last),
     .rd_write_ptr   (u_rd.write_ptr_q),
     .rd_ripe_ptr    (u_rd.ripe_ptr_q),
-    .rd_read_ptr    (u_rd.read_ptr_q),
+    .rd_read_ptr    (u_rd.read_ptr),
     .out_pop        (out_pop),
     .out_empty      (out_empty)
 );
