@@ -491,11 +491,11 @@ Found during design
        pointer adds in until the next edge, so a cut take changes one flop
        or none. The specification states what an
        address taken at the fall does.
-     - The failing case was run in a directed bench with the slower flops
-       forced, outside the repository; zero-delay simulation cannot show a
-       split. ``test_axi_unit``, ``test_reset_crossings``,
-       ``test_axi_access`` and the mutant miter of ``fr_axi_wr`` (M51, M54)
-       run on the change
+     - ``fr_axi_take.prove`` (two copies whose VALIDs and READYs differ:
+       only the decision flops may differ after an edge; it fails on the
+       earlier port). The failing case itself was run in a directed bench
+       with the slower flops forced, outside the repository, because
+       zero-delay simulation cannot show a split
    * - D28
      - Review of the mended port: the specification said that ``axi_rst_n``
        alone changes no queue, while a W beat at the fall may carry any WSTRB,

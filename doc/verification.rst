@@ -157,6 +157,23 @@ Times below were taken on a loaded machine.
      - abc pdr
      - unbounded
      - PASS, 29 to 50 s
+   * - ``fr_axi_take.prove``
+     - each AXI handshake reaches one flop: two copies of ``fr_axi_wr`` and
+       ``fr_axi_rd`` start in any equal state and take one edge with the same
+       inputs, except every VALID and READY of the master, which may differ;
+       every flop but the AW, W, B, AR and R decision flops stays equal. The
+       property compares two copies and has no simulation counterpart; its
+       consequence for the queues is checked by ``test_inputs_between_edges``
+     - smtbmc bitwuzla
+     - two steps, which cover every state and input
+     - PASS, under 1 s (FAIL on the port before each handshake reached one
+       flop)
+   * - ``fr_axi_take.cover``
+     - the two copies' decision flops differ on both sides, so the check is
+       not empty
+     - smtbmc bitwuzla
+     - two steps
+     - PASS, under 1 s
 
 The slot invariant
 ~~~~~~~~~~~~~~~~~~

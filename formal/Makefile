@@ -23,7 +23,9 @@ PROOFS := \
   fr_hs.prove \
   fr_hs.cover \
   fr_node_ring.cover \
-  fr_fuse.otp
+  fr_fuse.otp \
+  fr_axi_take.prove \
+  fr_axi_take.cover
 
 # Outside CI (make formal-long): the fuse cover takes about 10 minutes to
 # reach a program pulse.

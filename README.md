@@ -337,8 +337,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   512 outputs) runs only in `make regression`.
 - `fr_axi` does not pass `make pnr`, after four layouts of the design. All stopped at clock tree
   synthesis on hold repair. The layout of this revision, in which the W register takes the write
-  data from the ports behind a clock gate, missed hold at 508 endpoints before repair (-186 ps, on
-  the returned words' stage register) and reached the flow's hold-buffer limit after 1,255 buffers at -123 ps. The best figure
+  data from the ports behind a clock gate, missed hold at 522 endpoints before repair (-184 ps, on
+  the W register and the returned words' stage register) and reached the flow's hold-buffer limit
+  after 1,257 buffers at -127 ps. The best figure
   is that of the revision before, -27 ps after 1,219 buffers. In the first two: its 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word,
   and the read data) raise the clock latency, while many flops take a port almost straight (the
   write data reaches 256 image and PKT_IN bits, and the TAP update data, the returned words and the
