@@ -538,7 +538,7 @@ that gave none.
        units' ``tap_wr_*`` ports)
    * - ``seg_*_rd``
      - every unit, ``fr_axi`` and ``fr_tap``
-     - segment read views, read by the port in the cycle of a read
+     - segment read views, read by the port on the edge that fetches a beat
    * - ``pk_in_valid``, ``pk_in_data[31:0]``
      - ``fr_axi``, ``fr_host``
      - head of the PKT_IN queue
@@ -568,30 +568,34 @@ response (design review A4).
 A master that the interconnect resets can change its outputs between edges,
 so nothing behind the port sees a master input before a port flop has taken
 it (design review D18). A W beat goes into a one-beat register whose valid
-flop alone decides the handshake; its data flops load from a clock gate whose
-enable is made of port flops, so they never disagree with that flop about
-the enable. The write decode, the PKT_IN push, the image strobes and the
-UPDATE request all work from the register. The other handshakes reach one flop each
-as well: the AW take opens the data phase, the AR take starts the fetches,
-the B take clears BVALID and the R take sets one flop that the read pointer adds in. The
-address fields load at every edge at which AWREADY or ARREADY is high, taken
-or not, so a take that the reset cuts short leaves no flop with another
-burst (design review D27). On the read side every beat is
-fetched into a four-entry buffer on an edge that port flops decide, and
-PKT_OUT pops only there. A beat waits two edges before it is offered, because
-only then does the port's two-flop view of ``rst_n`` cover the edge of the
-fetch: a beat whose fetch met the reset is failed and zeroed, and one fetched
-earlier is offered whole (design review D19). Four entries are what one beat
-per cycle needs when the fetch cannot see RREADY: three beats are in flight
-while the oldest is being taken. The beat on the edge at which ``rst_n``
-falls relies on one path length: the reset reaches the synchronizer's first
-flop directly, and the beat's data flops only through a register and the
-read mux, so a beat that the reset touched is always seen as failed.
+flop alone decides the handshake. Its data flops load behind a clock gate
+whose enable is made of port flops, so they never disagree with that flop.
+The write decode, the PKT_IN push, the image strobes and the UPDATE request
+all work from the register. The other handshakes reach one flop each as
+well. The AW take opens the data phase, the AR take starts the fetches, the
+B take clears BVALID, and the R take sets one flop that the read pointer
+adds in. The address fields load at every edge at which AWREADY or ARREADY
+is high, taken or not, so a take that the reset cuts short leaves no flop
+with another burst (design review D27).
 
-To keep the PKT_IN stream within a point of the pads, the first W beat can
-come on the edge of its address handshake, and the next read address is
-taken on the edge that fetches the last beat of a burst, so neither the
-register nor the buffer adds a gap between bursts (design review D25).
+On the read side every beat is fetched into a four-entry buffer on an edge
+that port flops decide, and PKT_OUT pops only there. A beat waits two edges
+before it is offered, because only then does the port's two-flop view of
+``rst_n`` cover the edge of the fetch. A beat whose fetch met the reset is
+failed and zeroed, and one fetched earlier is offered whole (design review
+D19). Four entries are what one beat per cycle needs when the fetch cannot
+see RREADY, because three beats are in flight while the oldest is being
+taken. The beat on the edge at which ``rst_n`` falls relies on path length.
+The reset reaches the synchronizer's first flop directly, and the beat's
+data flops only through a register and the read mux, so a beat that the
+reset touched is always seen as failed.
+
+To keep the PKT_IN stream within a point of the pads, an empty W register
+takes a beat whenever the port could take an address too, so the first beat
+can come before or with its address, and the next read address is taken on
+the edge that fetches the last beat of a burst. Neither the register nor the
+buffer then adds a gap between bursts (design review D25), and WREADY is
+still made of flops only (design review D30).
 
 .. list-table:: AXI access figures from ``make synth``
    :header-rows: 1
@@ -803,8 +807,8 @@ Budgets
    * - AXI access, ``fr_axi``
      - 4,000 cells or fewer at 188 ps (architecture budget)
      - PKT_OUT words behind clock gates instead of enable muxes, an AND-OR
-       read mux, the update data loaded from one-hot selects (3,844 cells,
-       220 ps)
+       read mux, the update data loaded from one-hot selects (3,977 cells,
+       510 ps)
    * - BIRA area, group 1
      - 6,000 cells or fewer
      - not met (7,134 cells); record and entry summaries replace the reductions
@@ -815,7 +819,7 @@ Physical design
 ---------------
 
 ``make pnr`` places and routes the design with the stock OpenROAD flow scripts
-on ASAP7. The whole ``fr_top`` is about 81,000 cells, too large for one layout
+on ASAP7. The whole ``fr_top`` is about 85,000 cells, too large for one layout
 run in reasonable time and memory on our machines, so we lay it out unit by
 unit. Every unit goes through one flow configuration
 (``pnr/config.mk``) and one constraint file (``pnr/fr_unit.sdc``), and starts
@@ -864,82 +868,9 @@ final database with the parasitics that the flow extracted and the constraints
 of ``pnr/fr_unit.sdc`` itself and fails the unit
 on any unrouted signal net, any violation in the router's DRC report, or
 negative setup or hold slack at either corner. ``make -C pnr summary`` prints
-the table below from those checks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells, synthesis
-     - Cells, layout
-     - Unrouted nets
-     - Router DRC
-     - Setup slack WC / BC (ps)
-     - Hold slack WC / BC (ps)
-     - Flow time (min)
-   * - ``fr_coll``
-     - 668
-     - 1,212
-     - 0
-     - 0
-     - 365 / 483
-     - 15 / 9
-     - 46
-   * - ``fr_grp``
-     - 393
-     - 962
-     - 0
-     - 0
-     - 763 / 1,092
-     - 10 / 21
-     - 17
-   * - ``fr_cap``
-     - 1,261
-     - 1,739
-     - 0
-     - 0
-     - 664 / 1,064
-     - 19 / 29
-     - 19
-   * - ``fr_node``
-     - 2,170
-     - 2,692
-     - 0
-     - 0
-     - 370 / 427
-     - 13 / 32
-     - 49
-   * - ``fr_mbist``
-     - 3,188
-     - 4,754
-     - 0
-     - 0
-     - 605 / 901
-     - 27 / 27
-     - 38
-   * - ``fr_fuse``
-     - 4,745
-     - 6,225
-     - 0
-     - 0
-     - 432 / 680
-     - 26 / 37
-     - 67
-
-   * - ``fr_tap``
-     - 5,299
-     - 6,937
-     - 0
-     - 0
-     - 1,011 / 1,219
-     - 28 / 27
-     - 85
-
-Layout cells include the port, hold and clock tree buffers and the tie cells.
-The flow times were taken with two cores per flow on a shared machine that was
-heavily loaded. ``fr_host`` and ``fr_bira`` have not been laid out: both runs
-were stopped in detailed routing. Each row is the RTL of the revision it was
-laid out from, and the README says which units have changed since.
+a table from those checks. The README gives the result of every unit, with
+the revision that each was laid out from. Layout cells include the port, hold
+and clock tree buffers and the tie cells.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -371,8 +371,8 @@ Found during design
        pointers could take the push or pop or not: PKT_OUT could overflow or
        stop the head for good, and PKT_IN lose, repeat or refuse words.
      - high
-     - A one-beat W register and a four-beat read buffer. One port flop
-       decides each handshake, every take is gated with ``axi_rst_n``, and the
+     - A one-beat W register and a four-beat read buffer. Every take is
+       gated with ``axi_rst_n`` (D27 lets each reach one flop alone), and the
        queues, the image and the update bus see port flops only. The
        specification no longer asks the master to change its inputs at
        ``clk`` edges.
@@ -411,10 +411,12 @@ Found during design
        empty, a W beat offered before its address is taken while the
        previous burst waits for BREADY, with no burst to decode it against.
      - medium
-     - WREADY is high only inside a write burst, from the edge of its
-       address handshake to its WLAST handshake.
-     - ``fr_axi_chk``: ``a_w_in_burst`` and ``a_master_wlast`` in every AXI
-       test
+     - WREADY is high inside a write burst, up to its WLAST handshake, and
+       otherwise only while the port can take an address, so no beat is
+       taken while a burst waits for its B. A beat that comes before its
+       address waits in the W register for it.
+     - ``fr_axi_chk``: ``a_w_in_burst``, ``a_master_wlast`` and
+       ``a_master_early_wlast`` in every AXI test
    * - D22
      - Review of D18's plan: a two-beat FIXED burst to UPDATE, the first beat
        waiting for its pulse, the second in the W register, and a short
@@ -491,11 +493,11 @@ Found during design
        pointer adds in until the next edge, so a cut take changes one flop
        or none. The specification states what an
        address taken at the fall does.
-     - ``fr_axi_take.prove`` (two copies whose VALIDs and READYs differ:
-       only the decision flops may differ after an edge; it fails on the
-       earlier port). The failing case itself was run in a directed bench
-       with the slower flops forced, outside the repository, because
-       zero-delay simulation cannot show a split
+     - ``fr_axi_take.prove``, which lets the master's VALIDs and READYs
+       differ between two copies and fails on the earlier port. The failing
+       case itself was run in a directed bench with the slower flops forced,
+       outside the repository, because zero-delay simulation cannot show a
+       split
    * - D28
      - Review of the mended port: the specification said that ``axi_rst_n``
        alone changes no queue, while a W beat at the fall may carry any WSTRB,
@@ -506,8 +508,11 @@ Found during design
      - low
      - The specification now says that beats passed on after ``axi_rst_n``
        falls act as any beat does, with the resend from IN_TAKEN after a
-       cut, and that a PKT_IN address on those two edges is refused.
-     - None; specification statements
+       cut, and that a PKT_IN address is checked against SOURCE as the port
+       reads it at the handshake: on the first edge after ``rst_n`` falls it
+       can still be answered OKAY, its words cleared by the reset, and from
+       the edge at which SOURCE reads 0 it is refused.
+     - ``test_axi_unit``: ``test_reset_statements``
    * - D29
      - Review of the bound checker: a cover point of a read beat failed
        after its fetch could never be hit, and nothing asserted that a
@@ -525,6 +530,17 @@ Found during design
      - ``fr_axi_chk`` in every AXI test; ``test_axi_unit``:
        ``test_core_reset_fetch``, ``test_read_overlap``;
        ``test_reset_crossings``: ``test_rst_at_view_fetch``
+   * - D30
+     - Review of the mended port: to let the first W beat come with its
+       address, WREADY followed AWVALID through logic, a path from an input
+       to an output that AXI does not allow.
+     - medium
+     - WREADY is made of flops only. While no burst is open and the port
+       can take an address, an empty W register takes a beat before or with
+       its address, and the beat waits there for it, so the gap between
+       PKT_IN bursts stays at two cycles.
+     - ``fr_axi_chk``: ``a_w_in_burst``, ``cov_w_before_address``;
+       ``test_axi_packets``: ``test_axi_packets_efficiency``
 
 Review of the later architecture changes
 ----------------------------------------

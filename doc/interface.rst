@@ -2245,11 +2245,10 @@ Port
 
 The port has 32-bit data, a 12-bit byte address (one 4 KB region) and IDs of
 AXI_ID_W bits. It takes one write burst at a time, to completion (its B
-beat). It takes a read address from the edge that fetches the last beat of
-the previous read burst on (fetching is described below), so beats of
-several read bursts can wait in the port, each with its own RID, and they
-are returned in order. Reads and writes are
-independent of each other. Inside a burst it moves one beat per cycle while the master is
+beat). The next read address can be taken on the edge that fetches the last
+beat of the previous read burst, so beats of several read bursts can wait in
+the port. Each beat keeps its burst's RID, and beats are returned in order.
+Reads and writes are independent of each other. Inside a burst it moves one beat per cycle while the master is
 ready. BID and RID return the burst's AWID and ARID, RLAST marks the last read
 beat and is low while RVALID is low, and BRESP and RRESP are OKAY or SLVERR
 (EXOKAY is never given).
@@ -2258,11 +2257,14 @@ The port registers every AXI input before the logic behind it acts on it. A W
 handshake puts the beat into a one-beat W register, and the port passes it on
 to the image, the UPDATE logic or the PKT_IN queue from there, on the next
 ``clk`` edge unless the queue is full or an UPDATE is waiting. WREADY is high
-only from the edge of a write burst's address handshake (WREADY can be high
-on that edge, with AWVALID) until its WLAST handshake, and then while the W
-register is empty or passes its beat on at the next edge, so the master can
-move one beat per cycle. A W beat that the master offers before its burst's
-address handshake waits for it. BVALID rises on the edge that passes the
+while the W register is empty and either a write burst has had its address
+handshake but not its WLAST handshake or the port can take a write address
+(AWREADY high). It is also high while the register passes its beat on at the
+next edge, up to the WLAST handshake, so the master can move one beat per
+cycle. The first beat of a burst can therefore come before its address, with
+it or after it. A beat that comes before its address waits in the W register,
+and WREADY stays low until the address handshake. Every port output is made
+of port flops and ``axi_rst_n``, with no path from any other AXI input. BVALID rises on the edge that passes the
 last beat of the burst on, which is the edge after its W handshake when
 nothing waits, unless the burst holds an UPDATE beat, whose response waits as
 described under Segment updates.
@@ -2364,7 +2366,8 @@ handshake.
      - the host segment's CREDIT_WAIT
 
 A segment view reads the same bits that a Capture-DR of that segment loads,
-but taken in the cycle of the read instead of from the TCK side's snapshot. A
+but taken on the edge that fetches the read beat instead of from the TCK
+side's snapshot. A
 field that spans two words can change between two reads, and software reads
 it again when that matters.
 
@@ -2528,12 +2531,16 @@ whatever the master does, and every count agrees with its pointers.
      - The PKT_IN and PKT_OUT queues are emptied, IN_TAKEN and the image are
        cleared, SOURCE and KEEP return to 0 (pads, not kept), and the TAP
        update waiting in the one-entry register is dropped, all at once.
-       Write handshakes on the first two ``clk`` edges after ``rst_n`` falls
-       are handled as if they came just before it: the reset clears what a
-       write beat wrote, and an UPDATE whose pulse was sent whole and whose
-       response comes then is answered OKAY. A PKT_IN address taken on those
-       edges is checked against SOURCE as it reads then, after the reset, so
-       the burst is refused with SLVERR. Every read beat fetched on or
+       The port sees the reset on the first or second ``clk`` edge after
+       ``rst_n`` falls. Until then, W beats that it passes on, addresses that
+       it takes and responses that it gives are handled as if they came just
+       before the reset: the reset clears what a write beat wrote, and an
+       UPDATE whose pulse was sent whole and whose response comes then is
+       answered OKAY. A PKT_IN address is checked against SOURCE as the port
+       reads it at the address handshake. On the first edge after the fall it
+       can still read AXI, and the burst is then answered OKAY while the
+       reset clears its words; from the edge at which SOURCE reads 0 the
+       burst is refused with SLVERR. Every read beat fetched on or
        after the first ``clk`` edge after ``rst_n`` falls completes with
        SLVERR and reads zero, and a beat fetched before that edge keeps its
        whole word and its response, also when it is offered after the reset.
@@ -2557,15 +2564,15 @@ whatever the master does, and every count agrees with its pointers.
        changes them as it is reset. An address whose handshake meets the fall
        is likewise taken whole or not at all, with the address, length and
        burst fields driven at that edge. The port state goes on to the second
-       ``clk`` edge after the fall, where it is reset, so a beat in the W
+       ``clk`` edge after the fall, where it is reset. A beat in the W
        register reaches PKT_IN or the image if it is passed on by that edge,
-       that edge included, and is dropped otherwise, and the port can fetch read beats on those edges.
-       From then on the port has no response pending, as the interconnect is
-       reset with it. Apart from the beats passed on by that edge, which act
-       as any beat does (a partial strobe among them cuts the burst and
-       empties PKT_IN, and software resends from IN_TAKEN), the queues, the
-       image, IN_TAKEN and the packet path are not changed, so queued PKT_IN
-       words go on to the head. An UPDATE write
+       that edge included, and is dropped otherwise. The port can also fetch
+       read beats on those edges. From then on the port has no response
+       pending, as the interconnect is reset with it. Beats passed on by that
+       edge act as any beat does, so a partial strobe among them cuts the
+       burst and empties PKT_IN, and software resends from IN_TAKEN. Nothing
+       else in the queues, the image, IN_TAKEN or the packet path changes,
+       and queued PKT_IN words go on to the head. An UPDATE write
        whose pulse has not been sent by that edge is dropped, and one whose
        pulse has been sent stands. The PKT_OUT words of fetched beats that no
        R handshake delivered before ``axi_rst_n`` fell are lost, and no other
@@ -2706,8 +2713,9 @@ Requests that meet
      - Independent. With KEEP at 1 the PKT_IN words stop while PKT_OUT is
        full, and go on as it is read.
    * - ``rst_n`` in the middle of an AXI burst
-     - Write beats and a write response handled on the first two ``clk``
-       edges after ``rst_n`` falls behave as if they came just before it,
+     - Write beats passed on and a write response given before the port
+       sees the reset, on the first or second ``clk`` edge after ``rst_n``
+       falls, behave as if they came just before it,
        and read beats fetched from the first edge after the fall on fail with
        zero data. The burst then
        completes with SLVERR and no effect on its remaining beats, so the

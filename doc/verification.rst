@@ -7,9 +7,10 @@ tests drive the ports and compare against the transaction model in
 invariants and cover points in every test run. SymbiYosys proves a few
 properties at small sizes, where a random test is least likely to find a
 fault: slot placement on the ring, the handshake crossing, ownership of the
-repair chain, the OTP program rule and the head's configuration rule. Every
-proved property is also written as a concurrent assertion in a bound checker,
-so the tests check it at full size.
+repair chain, the OTP program rule, the head's configuration rule and the
+AXI port's handshakes. Every proved property is also written as a concurrent
+assertion in a bound checker, so the tests check it at full size, except the
+handshake property, which compares two copies of the port.
 
 Checkers
 --------
@@ -158,12 +159,12 @@ Times below were taken on a loaded machine.
      - unbounded
      - PASS, 29 to 50 s
    * - ``fr_axi_take.prove``
-     - each AXI handshake reaches one flop: two copies of ``fr_axi_wr`` and
-       ``fr_axi_rd`` start in any equal state and take one edge with the same
-       inputs, except every VALID and READY of the master, which may differ;
-       every flop but the AW, W, B, AR and R decision flops stays equal. The
-       property compares two copies and has no simulation counterpart; its
-       consequence for the queues is checked by ``test_inputs_between_edges``
+     - Each AXI handshake reaches one flop. Two copies of ``fr_axi_wr`` and
+       ``fr_axi_rd`` start in any equal state and take one edge with equal
+       inputs, except the master's VALIDs and READYs. Every flop but the AW,
+       W, B, AR and R decision flops must stay equal. The property compares
+       two copies and has no simulation counterpart, and its consequence for
+       the queues is checked by ``test_inputs_between_edges``
      - smtbmc bitwuzla
      - two steps, which cover every state and input
      - PASS, under 1 s (FAIL on the port before each handshake reached one
@@ -1217,15 +1218,29 @@ unit's ports.
    * - ``cov_core_reset_in_write``, ``cov_core_reset_in_read``
      - ``fr_axi``
      - ``rst_n`` falls inside a write and a read burst
+   * - ``cov_address_before_core_reset_seen``, ``cov_update_pulse_swallowed``
+     - ``fr_axi``
+     - an address is taken while ``rst_n`` is low but not yet seen, and
+       ``rst_n`` swallows a granted UPDATE pulse
+   * - ``cov_w_before_address``, ``cov_w_beat_waits``
+     - ``fr_axi``
+     - a W beat is taken before its address, and a beat waits in the W
+       register while the master offers the next
+   * - ``cov_ar_on_last_fetch``, ``cov_r_buffer_full``, ``cov_r_late_fail``
+     - ``fr_axi``
+     - a read address is taken on the edge that fetches the last beat of the
+       burst before, four beats wait in the read buffer, and a beat fetched
+       whole fails before it is offered
 
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 48 one-line faults drawn by ``tools/mutants.py``
+``dv/mutants.tsv`` holds 47 one-line faults drawn by ``tools/mutants.py``
 (half in control logic; M37 to M40 come from a later draw over the lines that
 the core wrapper added or changed, M41 to M46 from one over ``fr_lbist`` and
 the lines changed since the core wrapper, and M47 to M54 from one over the
-lines added or changed for AXI access, all of which fell in ``fr_axi``), each
+lines added or changed for AXI access, all of which fell in ``fr_axi``; M49
+has left the table with its line), each
 with the test that should catch it. They are
 deliberate test bugs, applied to a copy of the tree, never to the product.
 ``make mutants`` runs each on its copy; a mutant is killed when one of its
@@ -1260,9 +1275,13 @@ also sets the flag at a CONFIG start, so the check decides before the multiply
 ends, and the same setup reports a difference at the ports. M51 (the reset
 value of the AXI write beat address) is proved on a miter of two copies of
 ``fr_axi_wr`` (``fr_axi_wr_miter.sv``), with every other register equal and
-the addresses kept apart only while no burst is open, because each address
-handshake loads the address and only a beat reads it. Its control also stops
-the mutant from loading the address, and the same setup reports a difference. M36 (the OTP bit
+the addresses kept apart only while no burst is open, because the address
+loads at every edge at which AWREADY is high and only a beat reads it. The
+registers without a reset are compared only while they are read. M54 (the
+reset value of the UPDATE gap count) is proved on the same miter, with the
+counts kept apart only while the port sees ``rst_n`` low, which clears the
+count. Each control stops the mutant's register from loading or clearing,
+and the same setup reports a difference. M36 (the OTP bit
 index's reset value) is killed by the OTP model's check of the idle address
 and bit. M11 and M23 are waived: they differ at ``fr_mbist``'s ports only in
 reset and the cycle after it. Rows whose line has gone from the RTL leave the

@@ -137,11 +137,13 @@ module fr_axi_wr (
   assign axi_awready = port_open && core_rst_n && !busy;
   wire beat_pass = beat_valid_q && wready_q && data_q;
 
-  // The first W beat may come on the edge of its address handshake, which
-  // keeps the gap between PKT_IN bursts at two cycles. The register loads
-  // whenever a beat can be taken, from flops only.
-  wire beat_open = beat_valid_q ? (wready_q && !beat_last_q) : (data_q || axi_awready);
-  assign axi_wready = beat_valid_q ? (wready_q && !beat_last_q) : (data_q || (axi_awready && axi_awvalid));
+  // An empty W register takes a beat while the port could take an address
+  // too, so the first beat can come before or with its address, which keeps
+  // the gap between PKT_IN bursts at two cycles. Such a beat waits for its
+  // burst. WREADY is made of flops only, as AXI wants no path from an input,
+  // and the register loads whenever it is high.
+  wire beat_open = beat_valid_q ? (wready_q && data_q && !beat_last_q) : (data_q || axi_awready);
+  assign axi_wready = beat_open;
 
   // A master reset by axi_rst_n drops its VALIDs between edges, so every take
   // is gated with the raw reset as well, and each reaches one flop alone: the
@@ -242,7 +244,6 @@ module fr_axi_wr (
       end else if (beat_pass && incr_q) begin
         word_q <= word_q + 1'b1;
       end
-
 
       if (respond) begin
         bvalid_q <= 1'b1;

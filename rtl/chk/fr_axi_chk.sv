@@ -110,6 +110,8 @@ module fr_axi_chk #(
 
   // bursts seen at the port
   logic                wr_open_q;
+  logic                wr_early_q;
+  logic                wr_early_last_q;
   logic                wr_last_q;
   logic [         8:0] wr_beats_q;
   logic [         7:0] wr_len_q;
@@ -131,6 +133,8 @@ module fr_axi_chk #(
       grant_seen_q <= 1'b0;
       pulse_swallowed_q <= 1'b0;
       wr_open_q  <= 1'b0;
+      wr_early_q <= 1'b0;
+      wr_early_last_q <= 1'b0;
       wr_last_q  <= 1'b0;
       wr_beats_q <= '0;
       wr_len_q   <= '0;
@@ -153,16 +157,21 @@ module fr_axi_chk #(
       if (ar_take) rd_core_reset_q <= 1'b0;
       else if (rd_open_q && !core_rst_n) rd_core_reset_q <= 1'b1;
 
-      // the first W beat can come on the edge of its address
+      // the first W beat can come before or with its address
       if (aw_take) begin
         wr_open_q  <= 1'b1;
-        wr_last_q  <= w_take && axi_wlast;
-        wr_beats_q <= {8'd0, w_take};
+        wr_early_q <= 1'b0;
+        wr_last_q  <= (w_take && axi_wlast) || (wr_early_q && wr_early_last_q);
+        wr_beats_q <= {8'd0, w_take || wr_early_q};
         wr_len_q   <= axi_awlen;
         wr_id_q    <= axi_awid;
       end else begin
-        if (w_take) wr_beats_q <= wr_beats_q + 1'b1;
-        if (w_take && axi_wlast) wr_last_q <= 1'b1;
+        if (w_take && !wr_open_q) begin
+          wr_early_q <= 1'b1;
+          wr_early_last_q <= axi_wlast;
+        end
+        if (w_take && wr_open_q) wr_beats_q <= wr_beats_q + 1'b1;
+        if (w_take && wr_open_q && axi_wlast) wr_last_q <= 1'b1;
         if (b_take) wr_open_q <= 1'b0;
       end
 
@@ -219,7 +228,7 @@ module fr_axi_chk #(
 
   a_w_in_burst :
   assert property (@(posedge clk) disable iff (!port_checking)
-      axi_wready |-> (wr_open_q && !wr_last_q) || aw_take);
+      axi_wready |-> wr_open_q ? !wr_last_q : (!wr_early_q && axi_awready));
 
   a_b_after_last :
   assert property (@(posedge clk) disable iff (!port_checking)
@@ -235,7 +244,12 @@ module fr_axi_chk #(
   // the master's own WLAST, so that a testbench error shows here
   a_master_wlast :
   assert property (@(posedge clk) disable iff (!port_checking)
-      w_take |-> axi_wlast == (aw_take ? (axi_awlen == 8'd0) : (wr_beats_q == {1'b0, wr_len_q})));
+      w_take && (wr_open_q || aw_take) |->
+      axi_wlast == (aw_take ? (axi_awlen == 8'd0) : (wr_beats_q == {1'b0, wr_len_q})));
+
+  a_master_early_wlast :
+  assert property (@(posedge clk) disable iff (!port_checking)
+      aw_take && wr_early_q |-> wr_early_last_q == (axi_awlen == 8'd0));
 
   // RLAST is low while RVALID is low; RLAST and RID of each beat are checked
   // against the read buffer model below
@@ -567,6 +581,9 @@ module fr_axi_chk #(
 
   cov_address_before_core_reset_seen :
   cover property (@(posedge clk) disable iff (!port_checking) !rst_n && address_take);
+
+  cov_w_before_address :
+  cover property (@(posedge clk) disable iff (!port_checking) w_take && !wr_open_q && !aw_take);
 
   cov_w_beat_waits :
   cover property (@(posedge clk) disable iff (!port_checking)
