@@ -1025,7 +1025,14 @@ credit and, per returned packet, pad words out at most ring words in.
        once, mixing registers and PKT_OUT with refused bursts between them,
        each AR and R handshake on the edge that the Port rules give, and four
        beats fetched ahead across a burst boundary while RREADY stalls
-       (``test_read_overlap``)
+       (``test_read_overlap``); a PKT_IN address taken on the first or second edge
+       after ``rst_n`` falls, and a PKT_IN beat with WSTRB turning partial
+       as ``axi_rst_n`` falls, with the queue, IN_TAKEN and the resend
+       checked (``test_reset_statements``); W beats offered before their
+       address, while the port is idle and while a burst waits for its B,
+       and every VALID and READY of the master moved between edges with the
+       port's handshake outputs watched for any change away from an edge
+       (``test_w_before_address``)
    * - ``test_axi_access``
      - the register map on the 2-node build: ID, STATUS, IMAGE under random
        strobes and bursts, register bursts with a failing beat in the middle,

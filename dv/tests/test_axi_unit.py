@@ -2238,3 +2238,623 @@ async def test_read_overlap(dut):
                 assert answers == [(0, SLVERR)] * burst.length, f"refused {burst}: {answers}"
             else:
                 assert all(resp == OKAY for _, resp in answers), f"{burst} beside a refused burst: {answers}"
+
+
+# strobes other than 0xF that a master being reset can leave on WSTRB
+PARTIAL_STROBES = (0x0, 0x1, 0x3, 0x7, 0x8, 0xC, 0xE)
+
+# rst_n fall: ps into its cycle, the edge after the fall (first or second) that takes the AW handshake, beats,
+# and whether the first W beat comes with the address
+CORE_FALL_CASES = ((5, 1, 1, True), (500, 2, 3, False), (1000, 1, 3, True), (1500, 2, 1, True),
+                   (1998, 1, 2, False), (5, 2, 2, False), (500, 1, 1, True), (1000, 2, 2, True),
+                   (1500, 1, 3, False), (1998, 2, 3, True), (1998, 1, 1, True), (250, 1, 1, False))
+
+# axi_rst_n fall: WSTRB, which beat meets it, ps from that beat's edge (negative is before it), ps before the
+# edge at which WSTRB turns partial, head ready from the fall
+PORT_FALL_CASES = (("partial", "room", 0, 2, False), ("partial", "room", 1, 2, False),
+                   ("partial", "room", 500, 300, False), ("partial", "room", 1998, 2, False),
+                   ("partial", "last", 0, 2, False), ("partial", "last", 250, 2, False),
+                   ("partial", "last", 1998, 300, False), ("partial", "room", -2, None, False),
+                   ("partial", "room", -500, None, False), ("full", "room", 0, None, False),
+                   ("full", "room", 700, None, False), ("full", "last", 1, None, False),
+                   ("full", "last", 1998, None, False), ("full", "room", 300, None, True),
+                   ("full", "last", 1500, None, True))
+
+
+def on_edge(port, edge, action):
+    """Run action at rising edge edge, before the raw master plans that cycle."""
+    assert edge > port.edge, "an edge in the past"
+
+    def hook(master):
+        if master.edge < edge:
+            return False
+        action()
+        return True
+
+    port.edge_hooks.append(hook)
+
+
+def offer_with_address(port, item):
+    """Drive the first W beat of a write in the cycle that offers its address, late in the cycle so that it
+    overrides the raw master's own W plan, which holds beats back until the address handshake."""
+
+    def drive():
+        port.w_offer = True
+        port.drive({"wdata": item.words[0], "wstrb": item.strobes[0], "wlast": int(item.count == 1), "wvalid": 1})
+
+    port.at(port.edge, CLK_PS - 2, drive)
+
+
+class ReadyLog:
+    """AWREADY and ARREADY as each rising edge takes them, by the raw master's edge number."""
+
+    def __init__(self, dut, port):
+        self.seen = {}
+        cocotb.start_soon(self.run(dut, port))
+
+    async def run(self, dut, port):
+        while True:
+            await RisingEdge(dut.clk)
+            await Timer(CLK_PS - 2, unit="ps")
+            self.seen[port.edge + 1] = (value_of(dut.axi_awready), value_of(dut.axi_arready))
+
+    def high(self, first, last):
+        return [edge for edge in range(first, last + 1) if self.seen.get(edge, (1, 1)) != (0, 0)]
+
+
+def queued_after_port_fall(strobe, queued, beat, taken):
+    """PKT_IN words left after axi_rst_n, with queued words ahead of the burst, the head stalled, and beats
+    0 to beat - 1 of the burst passed on. The beat that meets the fall reaches PKT_IN when it is passed on by
+    the second edge after the fall, which needs room in the queue, and a partial strobe there cuts the burst."""
+    if not taken:
+        return queued + beat
+    if queued + beat == IN_DEPTH:
+        return IN_DEPTH
+    return 0 if strobe == "partial" else queued + beat + 1
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_reset_statements(dut):
+    """A PKT_IN address taken on the two edges after rst_n falls is refused, and no address is taken later
+    in the reset. A PKT_IN beat passed on after axi_rst_n falls acts as any beat, a partial one cutting the
+    burst, and the resend from IN_TAKEN loses no word and repeats none."""
+    env, port, rng, _ = await start_raw(dut, seed=23)
+    port.rready_prob = 1.0
+    port.bready_prob = 1.0
+    port.wvalid_prob = 1.0
+    ready_log = ReadyLog(dut, port)
+    env.flags["source"] = 1
+    await port.cycles(4)
+
+    # rst_n alone, with SOURCE at AXI and words queued
+    for index, (offset, handshake, length, eager) in enumerate(CORE_FALL_CASES):
+        case = (f"rst_n {offset} ps into a cycle, PKT_IN address on edge {handshake} after it, {length} beats"
+                f"{', the first with the address' if eager else ''}")
+        port.glitch = index % 2 == 1
+        env.ready_prob = 1.0
+        env.flags["source"] = 1
+        await port.cycles(3)
+        taken = [rng.getrandbits(32) for _ in range(3)]
+        count = await port.read_word(IN_TAKEN)
+        head_mark = len(env.head_words)
+        assert await port.write(PKT_IN, taken) == OKAY, case
+        await port.until(lambda: len(env.head_words) == head_mark + len(taken))
+        env.ready_prob = 0.0
+        await port.cycles(3)
+        assert await port.write(PKT_IN, [rng.getrandbits(32) for _ in range(2)]) == OKAY, case
+        assert await port.read_word(IN_TAKEN) == count + len(taken), case
+
+        fall_edge = port.edge + 3
+        release_edge = fall_edge + 12
+        bursts = {}
+        marks = {}
+
+        def core_fall():
+            dut.rst_n.value = 0
+            env.reset_units()
+            env.flags.update(source=0, keep=0, lbist_busy=0)
+            env.drive_views()
+            marks["head"] = len(env.head_words)
+
+        def core_rise():
+            dut.rst_n.value = 1
+            env.flags["source"] = 1
+            env.ready_prob = 1.0
+
+        def offer():
+            bursts["write"] = port.start_write(PKT_IN, words, ident=7)
+            if eager:
+                offer_with_address(port, bursts["write"])
+
+        words = [rng.getrandbits(32) for _ in range(length)]
+        port.at(fall_edge, offset, core_fall)
+        on_edge(port, fall_edge + handshake - 1, offer)
+        on_edge(port, fall_edge + 2, lambda: bursts.update(read=port.start_read(IN_TAKEN, 1, ident=8)))
+        port.at(release_edge, rng.choice(OFFSETS_PS), core_rise)
+        await port.until(lambda: "read" in bursts)
+        write = await port.finish(bursts["write"])
+        read = await port.finish(bursts["read"])
+
+        assert write.address_edge == fall_edge + handshake, \
+            f"{case}: AW handshake on edge {write.address_edge}, offered for edge {fall_edge + handshake}"
+        if eager:
+            assert write.beats[0][0] == write.address_edge, f"{case}: first W beat on edge {write.beats[0][0]}"
+        assert write.resp == SLVERR, f"{case}: the burst was answered {write.resp}, SOURCE reads 0 after the reset"
+        high = ready_log.high(fall_edge + 3, release_edge + 1)
+        assert not high, f"{case}: AWREADY or ARREADY high on edges {high} while the port sees rst_n low " \
+                         f"(fall after edge {fall_edge}, release after edge {release_edge})"
+        assert read.address_edge > release_edge + 1, case
+        assert [(d, r) for _, _, d, r, _ in read.beats] == [(0, OKAY)], f"{case}: IN_TAKEN after the reset"
+        await port.cycles(4)
+        assert await port.read_word(STATUS) & 0x1FFFF == IN_DEPTH, f"{case}: PKT_IN or PKT_OUT holds words"
+        assert env.head_words[marks["head"]:] == [], f"{case}: the head took words after the reset"
+
+        # the port is open again once SOURCE is back at AXI
+        words = [rng.getrandbits(32) for _ in range(4)]
+        assert await port.write(PKT_IN, words) == OKAY, case
+        await port.until(lambda: len(env.head_words) == marks["head"] + len(words))
+        assert env.head_words[marks["head"]:] == words, case
+        assert not port.violations, f"{case}: {port.violations[:4]}"
+
+    # axi_rst_n alone, in a PKT_IN burst behind queued words
+    port.glitch = False
+    for strobe, place, offset, lead, head_at_fall in PORT_FALL_CASES:
+        env.ready_prob = 1.0
+        await port.cycles(3)
+        image = [rng.getrandbits(32) for _ in range(4)]
+        assert await port.write(IMAGE, image) == OKAY
+        taken_before = await port.read_word(IN_TAKEN)
+        start_words = len(env.head_words)
+        env.ready_prob = 0.0
+        await port.cycles(3)
+
+        queued = rng.randint(1, IN_DEPTH - 1)
+        beat = rng.randint(0, IN_DEPTH - 1 - queued) if place == "room" else IN_DEPTH - queued
+        stream = [rng.getrandbits(32) for _ in range(queued + beat + rng.randint(3, 8))]
+        case = (f"axi_rst_n {offset} ps from the edge of beat {beat} with {queued} words queued, WSTRB {strobe}"
+                f"{', head ready from the fall' if head_at_fall else ''}")
+        assert await port.write(PKT_IN, stream[:queued]) == OKAY, case
+        assert await port.read_word(STATUS) & 0xFF == IN_DEPTH - queued, case
+        write = port.start_write(PKT_IN, stream[queued:], ident=9)
+        marks = {}
+
+        def partial():
+            word, value = rng.getrandbits(32), rng.choice(PARTIAL_STROBES)
+            write.words[beat], write.strobes[beat] = word, value
+            dut.axi_wdata.value = word
+            dut.axi_wstrb.value = value
+
+        def fall():
+            dut.axi_wdata.value = rng.getrandbits(32)
+            dut.axi_wstrb.value = rng.choice(PARTIAL_STROBES) if strobe == "partial" else 0xF
+            port.port_fall()
+            port.junk_while_down = True
+            if head_at_fall:
+                env.ready_prob = 1.0
+
+        def arm(master):
+            # the master offers the beat in the cycle that starts here, for the next edge
+            if write.stage != "w" or len(write.beats) != beat:
+                return False
+            marks["edge"] = edge = master.edge + 1
+            if offset >= 0:
+                if strobe == "partial":
+                    master.at(edge - 1, CLK_PS - lead, partial)
+                master.at(edge, offset, fall)
+                cycle, at = edge, offset
+            else:
+                master.at(edge - 1, CLK_PS + offset, fall)
+                cycle, at = edge - 1, CLK_PS + offset
+            if at + 1 <= CLK_PS - 2:
+                master.at(cycle, at + 1, lambda: master.check_port_quiet("just after axi_rst_n fell"))
+            return True
+
+        port.edge_hooks.append(arm)
+        await port.until(lambda: port.port_down)
+        await port.cycles(3)
+        port.soon(rng.choice(OFFSETS_PS), port.port_rise)
+        await port.cycles(10)
+
+        # the beat that meets the fall is taken when the fall comes after its edge, and either way at the edge
+        if offset < 0:
+            assert len(write.beats) == beat, f"{case}: {len(write.beats)} beats handshaken"
+        else:
+            assert len(write.beats) == beat + 1 and write.beats[beat][0] == marks["edge"], \
+                f"{case}: beats handshaken on edges {[b[0] for b in write.beats]}, beat {beat} meant for edge " \
+                f"{marks['edge']}"
+        outcomes = {queued_after_port_fall(strobe, queued, beat, True),
+                    queued_after_port_fall(strobe, queued, beat, False)}
+        if offset:
+            outcomes = {queued_after_port_fall(strobe, queued, beat, offset > 0)}
+        if head_at_fall:
+            # the head empties PKT_IN as it fills, so a beat waiting in the W register may find room by then
+            outcomes |= {min(queued + beat + 1, len(stream))}
+        else:
+            status = await port.read_word(STATUS)
+            assert IN_DEPTH - (status & 0xFF) in outcomes, \
+                f"{case}: PKT_IN holds {IN_DEPTH - (status & 0xFF)} words, expected one of {sorted(outcomes)}"
+            assert await port.read_word(IN_TAKEN) == taken_before, f"{case}: IN_TAKEN changed with the head stalled"
+
+        # the queued words go on, then software resends from IN_TAKEN
+        env.ready_prob = 1.0
+        for _ in range(20):
+            if await port.read_word(STATUS) & 0xFF == IN_DEPTH:
+                break
+        else:
+            raise AssertionError(f"{case}: PKT_IN never ran empty")
+        went_on = len(env.head_words) - start_words
+        assert went_on in outcomes, f"{case}: {went_on} words went on to the head, expected one of {sorted(outcomes)}"
+        assert env.head_words[start_words:] == stream[:went_on], f"{case}: the words that went on"
+        taken = (await port.read_word(IN_TAKEN) - taken_before) % 65536
+        assert taken == went_on, f"{case}: IN_TAKEN grew by {taken}, the head took {went_on}"
+        assert await port.write(PKT_IN, stream[taken:]) == OKAY, case
+        await port.until(lambda: len(env.head_words) >= start_words + len(stream))
+        await port.cycles(4)
+        assert env.head_words[start_words:] == stream, f"{case}: a word lost or taken twice after the resend"
+        assert (await port.read_word(IN_TAKEN) - taken_before) % 65536 == len(stream), case
+        assert [d for d, _ in await port.read(IMAGE, 4)] == image, f"{case}: the image changed"
+        assert not port.violations, f"{case}: {port.violations[:4]}"
+
+
+# handshake outputs of the port, and the master inputs moved between edges
+READY_OUTPUTS = ("awready", "wready", "arready", "bvalid", "rvalid")
+MOVED_INPUTS = ("awvalid", "wvalid", "arvalid", "bready", "rready")
+
+# address, beats, burst, edges from the first beat's handshake to AWVALID, second beat offered meanwhile
+EARLY_CASES = ((IMAGE, 4, INCR, 0, False), (IMAGE, 4, INCR, 2, True), (IMAGE + 8, 3, FIXED, 1, True),
+               (PKT_IN + 0x40, 6, INCR, 0, False), (PKT_IN + 0x100, 5, INCR, 3, True),
+               (PKT_IN + 0x3F0, 3, FIXED, 1, False), (IMAGE + 12, 1, INCR, 0, False), (IMAGE + 4, 1, FIXED, 2, False),
+               (PKT_IN + 0x80, 1, INCR, 1, False), (UPDATE, 1, INCR, 0, False), (UPDATE, 1, INCR, 3, False))
+
+# the burst that waits for its B, the next one, edges of BREADY low after the last W beat, and edges from the
+# next burst's first beat to its AWVALID
+RESPONSE_WAIT_CASES = (((IMAGE, 2, INCR), (PKT_IN, 4, INCR), 5, 1),
+                       ((PKT_IN + 0x20, 3, INCR), (IMAGE + 12, 1, INCR), 3, 0),
+                       ((IMAGE + 4, 1, INCR), (UPDATE, 1, INCR), 8, 2),
+                       ((UPDATE, 1, INCR), (PKT_IN + 0x200, 2, FIXED), 2, 1),
+                       ((IMAGE, 4, FIXED), (IMAGE, 3, INCR), 4, 3))
+
+
+class PortLog:
+    """The handshake outputs and upd_valid as each rising edge takes them, by the raw master's edge number,
+    and the time of every change of the handshake outputs."""
+
+    def __init__(self, dut, port):
+        self.seen = {}
+        self.changes = []
+        cocotb.start_soon(self.sample(dut, port))
+        for name in READY_OUTPUTS:
+            cocotb.start_soon(self.watch(name, getattr(dut, f"axi_{name}")))
+
+    async def sample(self, dut, port):
+        while True:
+            await RisingEdge(dut.clk)
+            await Timer(CLK_PS - 1, unit="ps")
+            values = {name: value_of(getattr(dut, f"axi_{name}")) for name in READY_OUTPUTS}
+            values["upd"] = value_of(dut.upd_valid)
+            self.seen[port.edge + 1] = values
+
+    async def watch(self, name, handle):
+        while True:
+            await handle.value_change
+            self.changes.append((round(get_sim_time("ps")), name))
+
+    def rise(self, name, start):
+        """The first edge from start on after which name is high, or None."""
+        edge = start
+        while edge + 1 in self.seen:
+            if self.seen[edge + 1][name] != 0:
+                return edge
+            edge += 1
+        return None
+
+    def edges(self, name, level, first, last):
+        return [edge for edge in range(first, last + 1) if self.seen[edge][name] == level]
+
+
+class InputMover:
+    """While on, inverts each master VALID and READY and puts it back, twice in every cycle and well clear of
+    both clock edges, noting the instant of each move and the port outputs then."""
+
+    def __init__(self, dut, port):
+        self.dut = dut
+        self.on = False
+        self.moves = []
+        port.edge_hooks.append(self.plan)
+
+    def plan(self, master):
+        if self.on:
+            for index, name in enumerate(MOVED_INPUTS):
+                for start in (150, 1150):
+                    master.at(master.edge, start + 100 * index, lambda name=name: self.move(name))
+                    master.at(master.edge, start + 500 + 60 * index, lambda name=name: self.move(name))
+        return False
+
+    def move(self, name):
+        handle = getattr(self.dut, f"axi_{name}")
+        handle.value = 1 - value_of(handle)
+        outputs = {output: value_of(getattr(self.dut, f"axi_{output}")) for output in READY_OUTPUTS}
+        self.moves.append((round(get_sim_time("ps")), name, outputs))
+
+    def problems(self, log, edge_times):
+        """Output changes at a move or anywhere between rising edges, and outputs that stayed at one level
+        through every move."""
+        if not self.moves:
+            return ["the master inputs never moved"]
+        moved = {time: name for time, name, _ in self.moves}
+        edges = set(edge_times)
+        found = []
+        for time, output in log.changes:
+            if time < self.moves[0][0]:
+                continue
+            if time in moved:
+                found.append(f"{output.upper()} changed at {time} ps, as {moved[time].upper()} moved")
+            elif time not in edges:
+                found.append(f"{output.upper()} changed between edges at {time} ps")
+        for output in READY_OUTPUTS:
+            levels = {outputs[output] for _, _, outputs in self.moves}
+            if levels != {0, 1}:
+                found.append(f"{output.upper()} read only {sorted(levels)} while the inputs moved")
+        return found
+
+
+def offer_held_beat(port, item, index, problems, what):
+    """Offer beat index of item in the coming cycle over the raw master's own W plan, to a port that must not
+    take it at the next edge. With WREADY high just before that edge the beat is withdrawn and the edge
+    noted, because the raw master has no place for a beat taken there."""
+
+    def drive():
+        port.w_offer = True
+        port.drive({"wdata": item.words[index], "wstrb": item.strobes[index],
+                    "wlast": int(index == item.count - 1), "wvalid": 1})
+
+    def guard():
+        if value_of(port.dut.axi_wready) != 0:
+            problems.append(f"{what}: WREADY high for beat {index} at edge {port.edge + 1}, where it must wait")
+            port.w_offer = False
+            port.dut.axi_wvalid.value = 0
+
+    port.at(port.edge, 2, drive)
+    port.at(port.edge, CLK_PS - 2, guard)
+
+
+def lead_with_data(port, item, wait, hold_next, problems, what):
+    """Queue a write whose W beats the raw master offers ahead of its address. AWVALID follows wait edges
+    after the port takes the first beat, and with hold_next the second beat is offered meanwhile and held
+    over the address cycles. Returns the edges on which the write was queued and its address first offered,
+    once known, and whether the master had no other write then."""
+    marks = {}
+
+    def step(master):
+        if "queued" not in marks:
+            marks["queued"] = master.edge
+            marks["idle"] = master.write_now is None and not master.writes
+            # in the data stage the master offers beats and holds the address back
+            item.stage = "w"
+            master.writes.append(item)
+        if item.done:
+            master.wvalid_prob = 1.0
+            return True
+        if item.address_edge is None:
+            if item.beats and item.stage != "aw" and master.edge >= item.beats[0][0] + wait:
+                item.stage = "aw"
+                marks["address"] = master.edge
+            master.wvalid_prob = 1.0 if hold_next or not item.beats else 0.0
+            if item.stage == "aw" and master.w_holding:
+                offer_held_beat(master, item, master.w_next, problems, what)
+        else:
+            master.wvalid_prob = 1.0
+            if master.w_next == item.count:
+                item.stage = "b"
+        return False
+
+    port.edge_hooks.append(step)
+    return marks
+
+
+def offer_during_response(port, first, item, hold, problems, what):
+    """While first waits for its B, with BREADY low for hold edges after its last W beat, offer the first
+    beat of item by hand."""
+
+    def step(master):
+        if first.done:
+            return True
+        if first.stage == "b":
+            master.bready_prob = 1.0 if master.edge >= first.beats[-1][0] + hold else 0.0
+            offer_held_beat(master, item, 0, problems, what)
+        return False
+
+    port.edge_hooks.append(step)
+
+
+def last_pass_edge(item):
+    """The edge on which the W register passes the last beat on: the edge after its handshake or after the
+    address handshake, whichever is later, with no queue full and no UPDATE waiting."""
+    return max(item.beats[-1][0], item.address_edge) + 1
+
+
+def response_rise(item):
+    """The edge on which BVALID rises for a write with nothing waiting. An UPDATE is ready on the edge that
+    passes its beat on, its pulse goes out on the next, and its response comes UPD_GAP edges later."""
+    if item.address == UPDATE:
+        return last_pass_edge(item) + 1 + UPD_GAP
+    return last_pass_edge(item)
+
+
+def wready_problems(log, item, first, last, what):
+    """WREADY at edges first to last against the Port rules for one write burst: high while the W register is
+    empty and either the burst is open (address taken, WLAST not) or AWREADY is high, and while the register
+    passes a beat on at the next edge before the WLAST handshake."""
+    taken = [beat[0] for beat in item.beats]
+    passes = [max(edge, item.address_edge) + 1 for edge in taken]
+    wrong = []
+    for edge in range(first, last + 1):
+        before = edge - 1
+        held = [k for k in range(len(taken)) if taken[k] <= before < passes[k]]
+        wlast_taken = len(taken) == item.count and taken[-1] <= before
+        if held:
+            expected = int(passes[held[0]] == edge and not wlast_taken)
+        else:
+            opened = item.address_edge <= before and not wlast_taken
+            expected = int(opened or log.seen[edge]["awready"] == 1)
+        if log.seen[edge]["wready"] != expected:
+            wrong.append(f"{edge}: {log.seen[edge]['wready']}")
+    if wrong:
+        return [f"{what}: WREADY against the rules (edge: seen) {', '.join(wrong[:6])}; beats on {taken}, "
+                f"address on {item.address_edge}"]
+    return []
+
+
+def early_write_problems(log, item, marks, what):
+    """The edges of a write whose first beat came before its address: the address taken on the first edge
+    that offers it, WREADY low from the first beat to the address, the other beats on the edges after the
+    address, WREADY by the rules throughout, BVALID and B on time, OKAY."""
+    problems = []
+    taken = [beat[0] for beat in item.beats]
+    first, address = taken[0], item.address_edge
+    if address != marks["address"] + 1:
+        problems.append(f"{what}: address offered from edge {marks['address'] + 1}, taken on edge {address}")
+    if address <= first:
+        return problems + [f"{what}: first beat on edge {first}, address on edge {address}"]
+    high = log.edges("wready", 1, first + 1, address)
+    if high:
+        problems.append(f"{what}: WREADY high on edges {high}, between the first beat on edge {first} and the "
+                        f"address on edge {address}")
+    expected = [first] + [address + k for k in range(1, item.count)]
+    if taken != expected:
+        problems.append(f"{what}: W beats on edges {taken}, expected {expected}")
+    if item.address == UPDATE:
+        pulse = log.rise("upd", address)
+        if pulse != last_pass_edge(item) + 1:
+            problems.append(f"{what}: update pulse on edge {pulse}, beat passed on at edge {last_pass_edge(item)}")
+    rise = log.rise("bvalid", first)
+    if rise != response_rise(item):
+        problems.append(f"{what}: BVALID rose on edge {rise}, expected {response_rise(item)}")
+    if item.response_edge != response_rise(item) + 1:
+        problems.append(f"{what}: B on edge {item.response_edge} with BREADY high, expected "
+                        f"{response_rise(item) + 1}")
+    if item.resp != OKAY:
+        problems.append(f"{what}: BRESP {item.resp}")
+    return problems + wready_problems(log, item, first, item.response_edge, what)
+
+
+def new_write(rng, address, count, burst, ident):
+    if address == UPDATE:
+        words = [rng.randrange(NUM_SEGS)]
+    else:
+        words = [rng.getrandbits(32) for _ in range(count)]
+    strobes = [rng.randint(1, 15) for _ in range(count)] if address < UPDATE else [0xF] * count
+    return Burst(True, address, count, burst, ident, words, strobes)
+
+
+async def effect_problems(port, env, image, items, heads, pulses, what):
+    """The image, the head's words and the update bus after the writes items, against the model, with heads
+    and pulses counted before them."""
+    problems = []
+    sent = []
+    for item in items:
+        if item.address == UPDATE:
+            value = sum(word << 32 * i for i, word in enumerate(image))
+            seg = item.words[0]
+            sent.append((seg, value & mask(SEG_BITS[seg][1])))
+        elif item.address < UPDATE:
+            apply_image_beats(image, item)
+    await port.cycles(8)
+    words = [word for item in items if item.address >= PKT_IN for word in item.words]
+    if env.head_words[heads:] != words:
+        problems.append(f"{what}: the head took {[hex(w) for w in env.head_words[heads:]]}, "
+                        f"expected {[hex(w) for w in words]}")
+    if [pulse[1:] for pulse in env.pulses[pulses:]] != sent:
+        problems.append(f"{what}: updates {[(p[1], hex(p[2])) for p in env.pulses[pulses:]]}, "
+                        f"expected {[(s, hex(d)) for s, d in sent]}")
+    got = [data for data, _ in await port.read(IMAGE, 4)]
+    if got != image:
+        problems.append(f"{what}: image {[hex(w) for w in got]}, expected {[hex(w) for w in image]}")
+    return problems
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_w_before_address(dut):
+    """The first W beat of a burst comes before its address: on an idle port it is taken at once and waits,
+    WREADY low, until the address, and while a burst waits for its B it is not taken until the B handshake.
+    The handshake outputs change only at rising edges while the master's VALIDs and READYs move between
+    them."""
+    env, port, rng, watch = await start_raw(dut, seed=24)
+    port.glitch = False
+    port.wvalid_prob = port.bready_prob = port.rready_prob = 1.0
+    log = PortLog(dut, port)
+    mover = InputMover(dut, port)
+    env.flags["source"] = 1
+    await port.cycles(4)
+    image = [rng.getrandbits(32) for _ in range(4)]
+    assert await port.write(IMAGE, image) == OKAY
+    assert [data for data, _ in await port.read(IMAGE, 4)] == image
+    mover.on = True
+    problems = []
+
+    # idle port
+    for index, (address, count, burst, wait, hold_next) in enumerate(EARLY_CASES):
+        what = f"{count}-beat write at {address:#05x}, AWVALID {wait + 1} cycles after WVALID"
+        await port.cycles(3)
+        heads, pulses = len(env.head_words), len(env.pulses)
+        item = new_write(rng, address, count, burst, index % 16)
+        marks = lead_with_data(port, item, wait, hold_next, problems, what)
+        await port.finish(item)
+        assert marks["idle"], f"{what}: another write was still in the master"
+        if log.seen[marks["queued"] + 1]["awready"] != 1:
+            problems.append(f"{what}: AWREADY low at edge {marks['queued'] + 1}, the port was meant to be idle")
+        if item.beats[0][0] != marks["queued"] + 1:
+            problems.append(f"{what}: first beat offered for edge {marks['queued'] + 1}, taken on edge "
+                            f"{item.beats[0][0]}")
+        problems += early_write_problems(log, item, marks, what)
+        problems += await effect_problems(port, env, image, [item], heads, pulses, what)
+
+    # a burst waiting for its B, BREADY low
+    for index, ((address, count, burst), (next_address, next_count, next_burst), hold, wait) in \
+            enumerate(RESPONSE_WAIT_CASES):
+        what = (f"{next_count}-beat write at {next_address:#05x} behind a {count}-beat write at {address:#05x} "
+                f"with BREADY low for {hold} edges")
+        await port.cycles(3)
+        heads, pulses = len(env.head_words), len(env.pulses)
+        first = new_write(rng, address, count, burst, 2 * index)
+        port.writes.append(first)
+        item = new_write(rng, next_address, next_count, next_burst, 2 * index + 1)
+        marks = lead_with_data(port, item, wait, False, problems, what)
+        offer_during_response(port, first, item, hold, problems, what)
+        await port.finish(first)
+        await port.finish(item)
+        port.bready_prob = 1.0
+
+        last, response = first.beats[-1][0], first.response_edge
+        if first.resp != OKAY or response != max(response_rise(first), last + hold) + 1:
+            problems.append(f"{what}: first B on edge {response} with BRESP {first.resp}, expected OKAY on edge "
+                            f"{max(response_rise(first), last + hold) + 1}")
+        high = log.edges("wready", 1, last + 1, response) + log.edges("awready", 1, last + 1, response)
+        if high:
+            problems.append(f"{what}: WREADY or AWREADY high on edges {sorted(set(high))}, between the last W beat "
+                            f"on edge {last} and the B handshake on edge {response}")
+        if item.beats[0][0] <= response:
+            problems.append(f"{what}: first beat of the next write on edge {item.beats[0][0]}, B on edge {response}")
+        problems += wready_problems(log, first, first.address_edge, response, f"{what}, first write")
+        problems += wready_problems(log, item, last + 2, item.beats[0][0] - 1, what)
+        problems += early_write_problems(log, item, marks, what)
+        problems += await effect_problems(port, env, image, [first, item], heads, pulses, what)
+
+    # R and AR waiting, RREADY low
+    port.rready_prob = 0.0
+    read = port.start_read(view_address(3, 0), 8, ident=5)
+    await port.cycles(12)
+    port.rready_prob = 1.0
+    await port.finish(read)
+    expected = [register_read(env, image, view_address(3, k), 0) for k in range(8)]
+    got = [(data, resp) for _, _, data, resp, _ in read.beats]
+    if got != expected:
+        problems.append(f"segment 3 view read with RREADY low: {got}, expected {expected}")
+    await port.cycles(4)
+
+    mover.on = False
+    await port.cycles(2)
+    problems += mover.problems(log, port.edge_times)
+    problems += [f"master: {violation}" for violation in port.violations]
+    assert not problems, f"{len(problems)} problems: " + "; ".join(problems[:10])
+    watch.check()
