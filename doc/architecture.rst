@@ -605,18 +605,18 @@ still made of flops only (design review D30).
      - After
    * - ``fr_axi``
      -
-     - 3,977 cells, 510 ps slack
+     - 3,964 cells, 510 ps slack
    * - ``fr_host``
      - 6,056 cells, 309 ps slack
      - 6,387 cells, 520 ps slack
    * - ``fr_top``
      - 81,264 cells, 307 ps slack
-     - 85,192 cells, 444 ps slack
+     - 85,181 cells, 434 ps slack
 
 The 32 PKT_OUT words alone are 1,024 flops behind 32 clock gates, and the
 image, the PKT_IN words, the read view mux and the registered update bus hold
-most of the rest, and the W register and the read buffer add about 150
-cells. The host grows by its source mux, the shadow fields and the credit
+most of the rest. With the W register and the read buffer the port went
+from 3,822 to 3,964 cells, after savings in its read path. The host grows by its source mux, the shadow fields and the credit
 counters, and by about 100 cells where its next pad framing is worked out for
 each outcome of the head's decision, which keeps the framing off the worst
 path of the whole design. The gates cost the layout:
@@ -807,7 +807,7 @@ Budgets
    * - AXI access, ``fr_axi``
      - 4,000 cells or fewer at 188 ps (architecture budget)
      - PKT_OUT words behind clock gates instead of enable muxes, an AND-OR
-       read mux, the update data loaded from one-hot selects (3,977 cells,
+       read mux, the update data loaded from one-hot selects (3,964 cells,
        510 ps)
    * - BIRA area, group 1
      - 6,000 cells or fewer

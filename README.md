@@ -153,8 +153,8 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
-| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,977 cells, 510 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 444 ps, on a `fr_bira` path from a fail record to a table count. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 613 ps there (an STA query of the same netlist). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
+| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,964 cells, 510 ps slack | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 434 ps, on a path from a memory enable input to a RAM address between the port budgets. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 557 ps there (an STA query of the same netlist). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.88 points below, seeds 10 and 15), 97.41 on seed 11, and 0.06 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
@@ -178,14 +178,14 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
 | `fr_cap` | default | 1,309 | 856 | 0 |
 | `fr_tap` | default | 7,879 | 1,156 | 0 |
-| `fr_axi` | default | 3,977 | 510 | 0 |
+| `fr_axi` | default | 3,964 | 510 | 0 |
 | `fr_lbist` | default | 1,482 | 753 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,568 | 691 | 0 |
-| `fr_top` | default, whole design | 85,192 | 444 | 0 |
+| `fr_top` | default, whole design | 85,181 | 434 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
@@ -335,22 +335,22 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
-- `fr_axi` does not pass `make pnr`, after four layouts of the design. All stopped at clock tree
-  synthesis on hold repair. The layout of this revision, in which the W register takes the write
-  data from the ports behind a clock gate, missed hold at 522 endpoints before repair (-184 ps, on
-  the W register and the returned words' stage register) and reached the flow's hold-buffer limit
-  after 1,257 buffers at -127 ps. The best figure
-  is that of the revision before, -27 ps after 1,219 buffers. In the first two: its 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word,
-  and the read data) raise the clock latency, while many flops take a port almost straight (the
-  write data reaches 256 image and PKT_IN bits, and the TAP update data, the returned words and the
-  resets reach others), so 666 endpoints miss hold before repair (-172 ps). The better layout, with
-  the returned words registered once inside `fr_axi`, reached the flow's hold-buffer limit after
-  1,208 buffers at -63 ps. Two variants were laid out on copies. Registering the write data on the
-  rising edge also reached the limit (1,240 buffers, -104 ps). Sampling the AXI inputs on the
-  falling edge passed (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in
-  synthesis), but it is not in the design, because it leaves the SoC fabric half a cycle to deliver
-  the AXI inputs.
-- `fr_axi` is 3,977 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
+- `fr_axi` does not pass `make pnr`, after six layouts of the design, all of which stopped at clock
+  tree synthesis on hold repair. The layout of this revision missed hold at 492 endpoints before
+  repair (-186 ps, worst on the W register, which takes the write data from the ports behind a clock
+  gate) and reached the flow's hold-buffer limit after 1,254 buffers at -118 ps. Two layouts of
+  this revision's W register and read buffer before its last changes stopped at -123 and -127 ps.
+  The best figure is that of the revision before, -27 ps after 1,219 buffers. In the first two
+  layouts, the 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word, and the read data)
+  raised the clock latency, while many flops take a port almost straight (the write data reaches 256
+  image and PKT_IN bits, and the TAP update data, the returned words and the resets reach others),
+  so 666 endpoints missed hold before repair (-172 ps). The better of those two, with the returned
+  words registered once inside `fr_axi`, reached the flow's hold-buffer limit after 1,208 buffers at
+  -63 ps. Two variants were laid out on copies. Registering the write data on the rising edge also
+  reached the limit (1,240 buffers, -104 ps). Sampling the AXI inputs on the falling edge passed
+  (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in synthesis), but it is
+  not in the design, because it leaves the SoC fabric half a cycle to deliver the AXI inputs.
+- `fr_axi` is 3,964 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
 - Bus efficiency from PKT_IN is 0.7 to 0.9 points below the pad figure where the pads reach about
   99.8 percent (closest 0.88 points, seeds 10 and 15), so the one-point budget holds with little
