@@ -160,13 +160,13 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.70 percent of lines and 96.74 percent of branches (8-job CI run of the revision before), every cover point of the verification plan hit (those of `fr_lbist` and `fr_axi` included), 36 exclusions from the 5 rules with their reasons in `dv/coverage_waivers.txt` | `make coverage` |
-| Mutants | every one killed, at most two waived | 47 in the table (23 control, 24 data path); as run by CI on the revision before, with M49 still in it: 39 killed, 7 proved equivalent (M26 by eqy; M17, M19, M31, M05, M51 and M54 by k-induction on hand-written miters, M17 with the ring modeled as returning what the head sent, M05 with the logic BIST inputs free), 2 survive and are waived with their reasons (M11, M23: reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M47 to M54 were drawn over the lines added or changed for AXI access (all eight fell in `fr_axi`): M49 left the table when the read buffer removed its line, M51 (a reset value of the beat address, read only inside a burst) is proved, and M54 (the reset value of the UPDATE gap count), killed before, is proved now that the port leaves every reset with its view of `rst_n` low, which clears the count at the first edge (`dv/mutants.tsv`) | `make mutants` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.77 percent of lines and 97.63 percent of branches in the 8-job CI run of this revision, and every cover point of the verification plan hit, those of `fr_lbist` and `fr_axi` included. The 36 exclusions come from the 5 rules in `dv/coverage_waivers.txt`, each with its reason | `make coverage` |
+| Mutants | every one killed, at most two waived | 47 rows (23 control, 24 data path). In the CI run of this revision 38 were killed, 7 proved equivalent and 2 survived and are waived with their reasons (M11 and M23, reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M26 is proved by eqy, and M17, M19, M31, M05, M51 and M54 by k-induction on hand-written miters. M47 to M54 were drawn over the lines added or changed for AXI access, and M49 left the table when the read buffer removed its line (`dv/mutants.tsv`, the verification plan) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs; the 2-node run pairs of the reload-only and no-row builds, added after the CI run, equal to the model when run alone | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on the revision before: 17.4 minutes (1,044 s), 211 passed, 0 failed (lint 13 s, elab 9 s, `make test` 762 s with 206 passed and 7 expected failures, coverage 3 s, mutants 236 s, formal 474 s beside test and mutants), while the gate-level test shared the machine for its first minutes. The 2-job run was not made on that revision; the one before it took 58.6 minutes (3,516 s) with 2 jobs pinned to two cores | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.7 minutes (883 s), 213 passed and 0 failed. Lint took 11 s, elab 7 s, `make test` 611 s (208 passed, 7 expected failures), coverage 4 s and mutants 228 s, with formal (314 s) beside test and mutants. The 2-job run of this revision is given in the known issues | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
@@ -399,19 +399,15 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   the read mux, and a W beat on the edge at which `axi_rst_n` falls is whole only because the W
   register sees the reset before the master's own reset changes WDATA (design review D26). Both rest
   on path length, which zero-delay simulation cannot show and no check here measures.
-- The last CI run, on the revision before, shared the machine with the gate-level test for its first
-  minutes, so its time is not of an idle machine, and no 2-job run was made on that revision.
+- The 2-job CI run of this revision (two cores, empty HOME) was still running when these figures
+  were written; the revision before last took 58.6 minutes with 2 jobs.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
   run through `make regression` only.
-- `make regression` on the revision before: the gate-level tests and the six TAP stress seeds passed, each
-  run alone, and the other 22 items were run once with eight jobs (16.3 minutes): 21 passed, and
-  `test_mem_default_list_regression[default]` failed in the testbench, not the design. It runs every
-  default-list memory test in one simulation, and with `test_clk_reset_mid_pulse` added the results
-  file name built from the test names is longer than the file system allows, so its verdict is
-  unknown. `test_clk_reset_mid_pulse` on the default list passed when run alone. The runner now cuts a
-  results label past 120 characters and adds a hash, and with it the three default-list items
-  (`default`, `norow`, `reload`) passed, run with one job (26.5 minutes).
+- `make regression` was run whole on this revision with six jobs: all 27 items passed in 19.9
+  minutes, the gate-level tests and the three default-list memory items included. The runner cuts a
+  results label past 120 characters and adds a hash, because the default-list item's label, built
+  from its test names, was longer than the file system allows.
