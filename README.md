@@ -220,13 +220,13 @@ out on earlier revisions whose RTL of that unit is the same as now.
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
-small memory list (53,536 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
+small memory list (53,329 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
 the TAP test of IDCODE, BYPASS and the snapshot passes. The control outputs include `core_se` and
 `core_mode`, and `otp_addr` and `otp_bit` are checked from the third cycle in reset, because a reset
 clears them at its third `clk` edge. The testbench holds the AXI inputs idle
 and `axi_rst_n` low there, and the AXI handshake outputs count as control outputs. Both tests passed
-on this revision (3.8 minutes with two jobs), on the revision that adds the core wrapper's outputs and on the release 1.0
+on this revision (in `make regression`), on the revision that adds the core wrapper's outputs and on the release 1.0
 revision; they were not run on the logic BIST revision. The routed netlists are not simulated.
 
 The sample core in `dv/core` stands in for the team's own sample core netlist, which is not in the
