@@ -156,7 +156,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,964 cells, 510 ps slack | `make synth` |
 | Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 434 ps, on a path from a memory enable input to a RAM address between the port budgets. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 557 ps there (an STA query of the same netlist). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
-| Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.88 points below, seeds 10 and 15), 97.41 on seed 11, and 0.06 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
+| Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.77 points below, seeds 18 and 20), 97.41 on seed 11 as on the pads, and 0.06 to 0.09 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
@@ -352,9 +352,8 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   not in the design, because it leaves the SoC fabric half a cycle to deliver the AXI inputs.
 - `fr_axi` is 3,964 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
-- Bus efficiency from PKT_IN is 0.7 to 0.9 points below the pad figure where the pads reach about
-  99.8 percent (closest 0.88 points, seeds 10 and 15), so the one-point budget holds with little
-  margin.
+- Bus efficiency from PKT_IN is 0.67 to 0.77 points below the pad figure where the pads reach about
+  99.8 percent (closest seeds 18 and 20), so the one-point budget holds with little margin.
 - With KEEP on, the default PKT_OUT of 32 words holds fewer words than a 32-node ring has in flight,
   so the credit throttles the stream there (the specification states it); the full rate is reached
   at 16 nodes.
@@ -387,9 +386,11 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   (the specification's loss windows, design review D14); UPD_COUNT shows a lost update. A source that
   kept an unacknowledged update and sent it again after the destination reset would close the first
   window. The TAP stress models the window, but no seed hits it.
-- The AXI port sees `rst_n` two `clk` edges late, so a write beat that it passes on in those two
-  cycles is answered OKAY although the reset clears what it wrote. Read beats fetched then fail
-  with SLVERR and zero data (the specification states both).
+- The AXI port sees `rst_n` on the first or second `clk` edge after it falls, so a write beat that
+  it passes on before then is answered OKAY although the reset clears what it wrote, and a PKT_IN
+  burst whose address comes on the first edge can be answered OKAY while the reset clears its words.
+  Read beats fetched from the first edge on fail with SLVERR and zero data (the specification
+  states all three).
 - When `axi_rst_n` falls, up to five PKT_OUT words can be lost: the four fetched beats that wait for
   their R handshake and one more fetched on the edges before the port sees the reset. Software
   cannot tell how many, so it treats the packets still being returned as lost (the specification
