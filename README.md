@@ -400,6 +400,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   the read mux, and a W beat on the edge at which `axi_rst_n` falls is whole only because the W
   register sees the reset before the master's own reset changes WDATA (design review D26). Both rest
   on path length, which zero-delay simulation cannot show and no check here measures.
+- `fr_axi_take.prove`, which shows that each AXI handshake reaches one flop, compares two copies of
+  the port, so it has no concurrent assertion that simulation could run, as the requirements ask of
+  every proof. Its consequence for the queues is checked in simulation by `test_inputs_between_edges`.
 - The 2-job CI run of this revision (two cores, empty HOME) was still running when these figures
   were written; the revision before last took 58.6 minutes with 2 jobs.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
