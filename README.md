@@ -166,7 +166,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.7 minutes (883 s), 213 passed and 0 failed. Lint took 11 s, elab 7 s, `make test` 611 s (208 passed, 7 expected failures), coverage 4 s and mutants 228 s, with formal (314 s) beside test and mutants. The 2-job run of this revision is given in the known issues | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.7 minutes (883 s), 213 passed and 0 failed. Lint took 11 s, elab 7 s, `make test` 611 s (208 passed, 7 expected failures), coverage 4 s and mutants 228 s, with formal (314 s) beside test and mutants. With 2 jobs pinned to two cores it took 53.8 minutes (3,226 s), 213 passed and 0 failed | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
@@ -403,8 +403,8 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_axi_take.prove`, which shows that each AXI handshake reaches one flop, compares two copies of
   the port, so it has no concurrent assertion that simulation could run, as the requirements ask of
   every proof. Its consequence for the queues is checked in simulation by `test_inputs_between_edges`.
-- The 2-job CI run of this revision (two cores, empty HOME) was still running when these figures
-  were written; the revision before last took 58.6 minutes with 2 jobs.
+- The 2-job CI run of this revision (pinned to two cores, empty HOME) took 53.8 minutes (3,226 s),
+  213 passed and 0 failed, within the 100-minute limit; `make test` took 2,407 s and mutants 759 s.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
