@@ -403,8 +403,6 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `fr_axi_take.prove`, which shows that each AXI handshake reaches one flop, compares two copies of
   the port, so it has no concurrent assertion that simulation could run, as the requirements ask of
   every proof. Its consequence for the queues is checked in simulation by `test_inputs_between_edges`.
-- The 2-job CI run of this revision (pinned to two cores, empty HOME) took 53.8 minutes (3,226 s),
-  213 passed and 0 failed, within the 100-minute limit; `make test` took 2,407 s and mutants 759 s.
 - The release 1.0 revision's head proof uses pdr's anytime schedule, whose time slices make it
   depend on machine load; later revisions run it as one output without that schedule.
 - The fuse cover (`make formal-long`) takes about 10 minutes and runs outside CI.
