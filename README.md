@@ -196,8 +196,9 @@ are trees, so every group keeps more than 400 ps alone.
 `make pnr` lays out twelve units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`). Eleven pass with every net routed, no router DRC violation and no negative setup or hold
 slack at the slow (WC) or fast (BC) corner; `fr_axi` stops at clock tree synthesis (see the known
-issues). The SDC cuts `clk`/`tck` paths only into the synchronizer flops, cuts `axi_en` and
-`axi_rst_n`, which are asynchronous and reach only a synchronizer, and bounds the handshake data by
+issues). The SDC cuts `clk`/`tck` paths only into the synchronizer flops, cuts `axi_en`, which
+reaches only a synchronizer, and `axi_rst_n`, which also holds the port's VALID and READY outputs low
+and gates the one flop per channel that decides a handshake, and bounds the handshake data by
 one `clk` period, so any other crossing is timed and fails. `fr_host` and `fr_axi` were laid
 out on the RTL of this revision, each alone, and `fr_tap` and `fr_fuse` on the revision before, whose
 RTL of those units is the same as now. `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
