@@ -399,11 +399,12 @@ generator builds no CRC (L5).
    * - Signal
      - From, to
      - Meaning
-   * - ``tap_wr_valid[6]``, ``tap_wr_data[113:0]``
-     - ``fr_tap``, ``fr_lbist``
-     - LBIST segment update, one cycle; the crossing holds ``tap_wr_data``
-       until the next update, and ``fr_lbist`` decodes the update a cycle
-       later from the held data
+   * - ``upd_valid[6]``, ``upd_data[113:0]``
+     - ``fr_axi``, ``fr_lbist``
+     - LBIST segment update on the update bus (``fr_lbist`` ports
+       ``tap_wr_lbist`` and ``tap_wr_lbist_data``), one cycle; the data holds
+       for UPD_GAP cycles from the pulse, and ``fr_lbist`` decodes the update
+       a cycle later
    * - ``seg_lbist_rd[175:0]``
      - ``fr_lbist``, ``fr_tap``
      - LBIST segment read view
@@ -502,11 +503,23 @@ We put the source mux in front of the head's input register and framing, so
 PKT_IN words are hunted, checked, paced and stopped at packet boundaries for
 updates exactly like pad words, and a source change at the quiet point finds
 the input buffer empty. ``fr_axi`` owns the update bus because it is the only
-place where TAP updates and UPDATE writes meet. The bus is registered and its
-pulses are at least UPD_GAP (4) cycles apart, so a unit may keep decoding one
-update for a few cycles. We checked every unit against that: all of them show
-an update in their read view by the third cycle after its pulse, and their
-checkers assert it. The UPDATE response waits UPD_GAP cycles after the pulse
+place where TAP updates and UPDATE writes meet. Its pulses are registered
+and at least UPD_GAP (4) cycles apart. Its data is not copied into a register
+of its own. A flop set at each pulse selects either the TAP crossing's data
+register or the image, and each of those holds for longer than UPD_GAP cycles
+after a pulse that took it. The crossing changes its data only with its next
+update, at least 6 TCK cycles (about 64 ``clk`` cycles) later. The image
+changes only by a later write beat, which the port passes on at the earliest
+on the sixth edge after the pulse, after the UPDATE's B response or, when
+the master restarts after an ``axi_rst_n`` alone, after the port has left
+its own reset. ``rst_n`` clears both together with every unit. So a unit may
+decode an update for up to UPD_GAP cycles after its pulse, and no longer,
+because the data can change after that even without a new pulse. We checked
+every unit against that: all of them take what they need from the bus by the
+cycle after the pulse and show the update in their read view by the third
+cycle, and their checkers assert it. Copying the data would cost 114 flops,
+and at the layout of ``fr_axi`` alone every bit from the crossing would need
+a long hold-buffer chain into them. The UPDATE response waits UPD_GAP cycles after the pulse
 (design review A2).
 
 The credit at the head is what keeps PKT_OUT from overflowing, because the
@@ -534,8 +547,8 @@ that gave none.
    * - ``upd_valid[6:0]``, ``upd_data[113:0]``
      - ``fr_axi``, every unit
      - the merged update bus, one registered one-cycle pulse per update, data
-       held to the next pulse, pulses at least UPD_GAP apart (connected to the
-       units' ``tap_wr_*`` ports)
+       held for UPD_GAP cycles from the pulse, pulses at least UPD_GAP apart
+       (connected to the units' ``tap_wr_*`` ports)
    * - ``seg_*_rd``
      - every unit, ``fr_axi`` and ``fr_tap``
      - segment read views, read by the port on the edge that fetches a beat
@@ -568,8 +581,10 @@ response (design review A4).
 A master that the interconnect resets can change its outputs between edges,
 so nothing behind the port sees a master input before a port flop has taken
 it (design review D18). A W beat goes into a one-beat register whose valid
-flop alone decides the handshake. Its data flops load behind a clock gate
-whose enable is made of port flops, so they never disagree with that flop.
+flop alone decides the handshake. Its data flops load on ``clk`` with an
+enable made of port flops, so they never disagree with that flop. They take
+no clock gate, because a gated clock arrives later than the master's data can
+change, and every bit would need a long hold-buffer chain at layout.
 The write decode, the PKT_IN push, the image strobes and the UPDATE request
 all work from the register. The other handshakes reach one flop each as
 well. The AW take opens the data phase, the AR take starts the fetches, the
@@ -605,18 +620,18 @@ still made of flops only (design review D30).
      - After
    * - ``fr_axi``
      -
-     - 3,964 cells, 510 ps slack
+     - 3,959 cells, 508 ps slack
    * - ``fr_host``
      - 6,056 cells, 309 ps slack
      - 6,387 cells, 520 ps slack
    * - ``fr_top``
      - 81,264 cells, 307 ps slack
-     - 85,181 cells, 434 ps slack
+     - 85,295 cells, 417 ps slack
 
 The 32 PKT_OUT words alone are 1,024 flops behind 32 clock gates, and the
-image, the PKT_IN words, the read view mux and the registered update bus hold
-most of the rest. With the W register and the read buffer the port went
-from 3,822 to 3,964 cells, after savings in its read path. The host grows by its source mux, the shadow fields and the credit
+image, the PKT_IN words and the read view mux hold most of the rest. With the
+W register and the read buffer the port went from 3,822 to 3,959 cells, after
+savings in its read path and the update bus's data register. The host grows by its source mux, the shadow fields and the credit
 counters, and by about 100 cells where its next pad framing is worked out for
 each outcome of the head's decision, which keeps the framing off the worst
 path of the whole design. The gates cost the layout:

@@ -541,6 +541,45 @@ Found during design
        PKT_IN bursts stays at two cycles.
      - ``fr_axi_chk``: ``a_w_in_burst``, ``cov_w_before_address``;
        ``test_axi_packets``: ``test_axi_packets_efficiency``
+   * - D31
+     - Review of the update bus without a data register: the data of an
+       update now comes straight from the TAP crossing or the image, so a
+       later TAP update, or an image write by the next burst or by a master
+       that restarts after an ``axi_rst_n`` alone without waiting for B,
+       changes it while a unit may still decode the update. The unit test of
+       the port sent TAP updates 2 to 20 cycles apart, and then a second TAP
+       update replaced the first one's data inside its window.
+     - medium
+     - The specification bounds the decode to UPD_GAP cycles from the pulse.
+       Every unit takes what it needs by the cycle after the pulse. The
+       image can change no sooner than the sixth edge after the pulse, and
+       the crossing delivers at most one update every 6 TCK cycles (about
+       64 ``clk`` cycles), which the unit test now keeps.
+     - ``fr_axi_chk``: ``a_upd_data_held``, ``a_upd_image_held``,
+       ``a_tap_pace``, ``a_tap_data_with_valid``, ``a_upd_from_tap``,
+       ``a_upd_from_update``; ``test_axi_update_hold``;
+       ``test_axi_unit``: ``test_tap_merge``
+   * - D32
+     - Review of the W register's move off its clock gate: the PKT_OUT words
+       keep their 32 gates, and the clock tree brings the ungated flops to
+       the gated flops' latency, so the write data and the AW and AR fields
+       that load from the ports would still miss hold, and ``make pnr`` of
+       ``fr_axi`` would still stop at clock tree synthesis.
+     - medium
+     - The update bus no longer copies its data (D31), which removes the 114
+       flops that took the TAP update data, the largest share of the hold
+       repair. The W register still loads on ``clk``, which takes the gate's
+       own delay off the write data's flops.
+     - ``make pnr`` (``fr_axi``)
+   * - D33
+     - Review of the same changes: the ``fr_lbist`` interface table still
+       said that the crossing holds the LBIST update data until the next
+       update, and the area text spoke of a registered update bus, so a unit
+       could be changed to decode past the window and still match the
+       documents.
+     - low
+     - Both are corrected, and the figures are those of this revision.
+     - ``make synth``
 
 Review of the later architecture changes
 ----------------------------------------

@@ -2387,8 +2387,10 @@ Segment updates
 
 Every unit takes its segment updates from one update bus on ``clk``, which
 ``fr_axi`` drives. It carries the updates that cross from the TAP and those
-that UPDATE writes make, registered, one pulse per update, and never sends two
-pulses less than UPD_GAP (4) cycles apart. A TAP update that arrives inside
+that UPDATE writes make, one registered pulse per update, and never sends two
+pulses less than UPD_GAP (4) cycles apart. The data of an update stays on the
+bus for UPD_GAP cycles from its pulse and can change after that without a new
+pulse. A TAP update that arrives inside
 the gap waits in a one-entry register and is sent first when the gap ends. A
 TAP update and an UPDATE write that are ready in the same cycle go TAP first.
 An UPDATE write is ready on the edge at which the W register passes its beat

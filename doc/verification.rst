@@ -1009,7 +1009,8 @@ credit and, per returned packet, pad words out at most ring words in.
      - Case
    * - ``test_axi_unit``
      - ``fr_axi`` alone with a modelled head: every register and SLVERR case,
-       image strobes, UPDATE spacing, the TAP slot and a tie, the response
+       image strobes, UPDATE spacing, the TAP slot and a tie, with TAP
+       updates at the crossing's pace (at least 64 cycles apart), the response
        delay, PKT_IN flow under ready patterns, the three cuts with 2,000
        words resent from IN_TAKEN, PKT_OUT fill, stalls and empty reads (also
        at RET_DEPTH 5), ``rst_n`` and ``axi_rst_n`` alone in mid-burst and the
@@ -1065,6 +1066,14 @@ credit and, per returned packet, pad words out at most ring words in.
        with two UPDATEs to MBIST around a TAP update inside the gap; read-back
        scans and an AXI read-modify-write of the host segment while a SOURCE
        change is pending
+   * - ``test_axi_update_hold``
+     - the image rewritten by a burst whose address comes as soon as an
+       UPDATE's B response does, after plain, deferred (host, capture) and
+       LBIST START updates of every segment; the same after an ``axi_rst_n``
+       alone falling 0 to 3 cycles after the pulse, with no B; a TAP update
+       swept across one and two UPDATEs to MBIST, each followed by a rewrite;
+       a FIXED UPDATE burst over all segments and INCR bursts from IMAGE 3
+       and IMAGE 0 into UPDATE; every view against the model
    * - ``test_upd_units``
      - ``fr_cap``, ``fr_mbist``, ``fr_fuse`` and ``fr_lbist`` on one update
        bus with pulses exactly UPD_GAP apart, every view checked in the

@@ -18,6 +18,8 @@ SLVERR = 2
 UPD_GAP = 4
 IN_DEPTH = 4
 IDCODE = 0x1F0DF001
+# 6 TCK cycles at 50 MHz in cycles of the 533 MHz clk
+TAP_PACE = 64
 NUM_SEGS = 7
 # segment: (bits, write bits)
 SEG_BITS = [(32, 1), (64, 4), (64, 53), (96, 62), (96, 4), (64, 14), (176, 114)]
@@ -101,6 +103,7 @@ class Env:
         self.tap_now = None
         self.tap_data = 0
         self.tap_arrivals = []
+        self.tap_last = None
 
         # head of PKT_IN
         self.head_words = []
@@ -211,11 +214,7 @@ class Env:
 
             # TAP crossing: a one-cycle pulse, data held until the next one
             if self.tap_now is not None and core_up:
-                seg, data = self.tap_now
-                self.tap_data = data
-                dut.tap_wr_data.value = data
-                dut.tap_wr_valid.value = 1 << seg
-                self.tap_arrivals.append((cycle, seg, data & mask(SEG_BITS[seg][1])))
+                self.drive_tap(cycle, *self.tap_now)
             else:
                 dut.tap_wr_valid.value = 0
             self.tap_now = None
@@ -267,13 +266,23 @@ class Env:
         self.ret_before, self.ret_now = self.ret_now, int(send)
         dut.pk_cut.value = int(cut_now)
         if tap is not None:
-            seg, data = tap
-            self.tap_data = data
-            dut.tap_wr_data.value = data
-            dut.tap_wr_valid.value = 1 << seg
-            self.tap_arrivals.append((self.cycle, seg, data & mask(SEG_BITS[seg][1])))
+            self.drive_tap(self.cycle, *tap)
         else:
             dut.tap_wr_valid.value = 0
+
+    def drive_tap(self, cycle, seg, data):
+        assert self.tap_last is None or cycle - self.tap_last >= TAP_PACE, \
+            f"TAP update at {cycle}, {cycle - self.tap_last} cycles after the last, faster than the crossing"
+        self.tap_last = cycle
+        self.tap_data = data
+        self.dut.tap_wr_data.value = data
+        self.dut.tap_wr_valid.value = 1 << seg
+        self.tap_arrivals.append((cycle, seg, data & mask(SEG_BITS[seg][1])))
+
+    async def tap_pace(self):
+        """Wait until the crossing can deliver its next TAP update."""
+        await self.wait_for(lambda: self.tap_now is None and
+                            (self.tap_last is None or self.cycle >= self.tap_last + TAP_PACE))
 
     async def cycles(self, count):
         for _ in range(count):
@@ -585,6 +594,18 @@ async def test_update_response_delay(dut):
     assert [p[1] for p in env.pulses[count:]] == [1, 2]
 
 
+def tap_in_gap(count, update, offset=0):
+    """A hook that sends a TAP update offset cycles after the first pulse past count, inside its gap."""
+
+    def hook(e):
+        if len(e.pulses) > count and e.cycle == e.pulses[count][0] + offset:
+            e.tap_now = update
+            return True
+        return False
+
+    return hook
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_tap_merge(dut):
     """TAP updates on the bus: straight through when it is free, through the slot inside the gap and
@@ -593,35 +614,37 @@ async def test_tap_merge(dut):
 
     # a lone TAP update goes out in the next cycle
     for seg in range(NUM_SEGS):
+        await env.tap_pace()
         data = rng.getrandbits(114)
         env.tap_now = (seg, data)
         await env.cycles(UPD_GAP + 2)
         arrival = env.tap_arrivals[-1]
         assert env.pulses[-1] == (arrival[0] + 1, seg, data & mask(SEG_BITS[seg][1]))
 
-    # two TAP updates inside the gap: the second waits and goes when the gap ends
-    env.tap_now = (2, rng.getrandbits(114))
-    await env.cycles(2)
-    env.tap_now = (4, rng.getrandbits(114))
-    await env.cycles(UPD_GAP + 3)
-    first, second = env.tap_arrivals[-2:]
-    assert [p[:2] for p in env.pulses[-2:]] == [(first[0] + 1, 2), (first[0] + 1 + UPD_GAP, 4)]
-    assert env.pulses[-1][2] == second[2]
-
-    # A TAP update inside the gap after an UPDATE pulse goes ahead of the next UPDATE beat.
+    # A TAP update inside the gap of an UPDATE pulse waits and goes when the gap ends.
     image = [rng.getrandbits(32) for _ in range(4)]
     assert await port.write(IMAGE, image) == OKAY
     value = sum(w << 32 * i for i, w in enumerate(image))
+    for offset in range(UPD_GAP):
+        await env.tap_pace()
+        count = len(env.pulses)
+        seg = rng.randrange(NUM_SEGS)
+        tap_seg, tap_data = rng.randrange(NUM_SEGS), rng.getrandbits(114)
+        env.hooks.append(tap_in_gap(count, (tap_seg, tap_data), offset))
+        await port.update(seg)
+        await env.cycles(UPD_GAP + 2)
+        pulse_cycle = env.pulses[count][0]
+        arrival = env.tap_arrivals[-1]
+        assert arrival[0] == pulse_cycle + offset
+        expected = [(pulse_cycle, seg, value & mask(SEG_BITS[seg][1])),
+                    (max(arrival[0] + 1, pulse_cycle + UPD_GAP), tap_seg, tap_data & mask(SEG_BITS[tap_seg][1]))]
+        assert env.pulses[count:] == expected, f"TAP update {offset} cycles after the pulse"
+
+    # A TAP update inside the gap after an UPDATE pulse goes ahead of the next UPDATE beat.
+    await env.tap_pace()
     count = len(env.pulses)
     tap_data = rng.getrandbits(114)
-
-    def tap_after_first_pulse(e):
-        if len(e.pulses) > count:
-            e.tap_now = (6, tap_data)
-            return True
-        return False
-
-    env.hooks.append(tap_after_first_pulse)
+    env.hooks.append(tap_in_gap(count, (6, tap_data)))
     assert await port.write(UPDATE, [3, 1], burst=FIXED) == OKAY
     pulses = env.pulses[count:]
     assert [p[1] for p in pulses] == [3, 6, 1]
@@ -631,6 +654,7 @@ async def test_tap_merge(dut):
 
     # A TAP update arriving in the cycle the UPDATE becomes ready goes first. The UPDATE beat sits in the
     # W register for the cycle after its handshake and reaches the UPDATE logic on the edge after that.
+    await env.tap_pace()
     count = len(env.pulses)
     w_count = len(env.w_beats)
     tap_data = rng.getrandbits(114)
@@ -650,33 +674,44 @@ async def test_tap_merge(dut):
     assert pulses[0][2] == tap_data & mask(SEG_BITS[5][1])
     assert pulses[1][2] == value & mask(SEG_BITS[5][1]), "the UPDATE's values must be the ones that stay"
 
-    # random TAP traffic at the crossing's pace under back-to-back UPDATE writes
+    # Random TAP traffic at the crossing's pace meets UPDATE writes and FIXED UPDATE bursts, which keep
+    # the bus busy with a pulse every UPD_GAP cycles.
+    await env.tap_pace()
     count = len(env.pulses)
     taps = len(env.tap_arrivals)
     sent = []
 
     async def tap_traffic():
         for _ in range(12):
-            await env.cycles(rng.randint(6, 20))
+            await env.tap_pace()
+            await env.cycles(rng.randint(0, 3 * UPD_GAP))
             env.tap_now = (rng.randrange(NUM_SEGS), rng.getrandbits(114))
 
     traffic = cocotb.start_soon(tap_traffic())
-    for _ in range(12):
-        seg = rng.randrange(NUM_SEGS)
-        sent.append(seg)
-        await port.update(seg)
-    await traffic
+    while not traffic.done():
+        segs = [rng.randrange(NUM_SEGS) for _ in range(rng.choice([1, rng.randint(2, 16)]))]
+        if len(segs) == 1:
+            await port.update(segs[0])
+        else:
+            assert await port.write(UPDATE, segs, burst=FIXED) == OKAY
+        sent += segs
     await env.cycles(10)
     pulses = env.pulses[count:]
     arrivals = env.tap_arrivals[taps:]
+    assert len(arrivals) == 12
     assert all(b[0] - a[0] >= UPD_GAP for a, b in zip(pulses, pulses[1:]))
     assert len(pulses) == len(sent) + len(arrivals)
-    # every TAP update is sent within UPD_GAP cycles of its arrival, in order
+    # every TAP update goes in the next cycle, or first when the gap of the pulse before it ends
     tap_pulses = []
+    waited = 0
     for cycle, seg, data in arrivals:
-        match = [p for p in pulses if cycle < p[0] <= cycle + UPD_GAP and p[1] == seg and p[2] == data]
-        assert match, f"TAP update to segment {seg} at {cycle} not sent in time"
+        last = max(p[0] for p in env.pulses if p[0] <= cycle)
+        due = max(cycle + 1, last + UPD_GAP)
+        waited += int(due > cycle + 1)
+        match = [p for p in pulses if p == (due, seg, data)]
+        assert match, f"TAP update to segment {seg} at {cycle} not sent at {due}"
         tap_pulses.append(match[0])
+    assert waited, "no TAP update arrived inside a gap"
     axi_pulses = [p for p in pulses if p not in tap_pulses]
     assert [p[1] for p in axi_pulses] == sent
     assert all(p[2] == value & mask(SEG_BITS[p[1]][1]) for p in axi_pulses)
@@ -984,19 +1019,6 @@ async def test_pkt_in_with_pkt_out(dut):
     assert reads == returned
 
 
-def wait_update(seg, data=0):
-    """A hook that keeps the update bus busy with TAP updates for a while, so an UPDATE write waits."""
-    state = {"left": 8}
-
-    def hook(e):
-        if e.cycle % UPD_GAP == 0:
-            e.tap_now = (seg, data)
-            state["left"] -= 1
-        return state["left"] == 0
-
-    return hook
-
-
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_core_reset(dut):
     """rst_n alone: bursts in flight finish with SLVERR, queues, IN_TAKEN, image and slot are cleared,
@@ -1068,38 +1090,46 @@ async def test_core_reset(dut):
     assert [d for d, _ in await port.read(IMAGE, 4)] == [0, 0, 0, 0], "no beat after the reset is written"
     expect_beats(await port.read(ID, 1, arid=5), [(IDCODE, OKAY)], "next read on the same ID")
 
-    # an UPDATE waiting for its pulse behind TAP traffic, and one waiting for its response
+    # An UPDATE waiting for its pulse, and one waiting for its response. The waiting beat is the second
+    # of a FIXED burst, held behind the first beat's pulse and a TAP update that came in its gap.
     for wait_pulse in (True, False):
         await env.cycles(10)
+        await env.tap_pace()
         count = len(env.pulses)
         beats = len(env.w_beats)
         if wait_pulse:
-            env.hooks.append(wait_update(0))
-            await env.cycles(2)
-        write = cocotb.start_soon(port.update(2, expect=SLVERR))
-        await env.wait_for(lambda: len(env.w_beats) > beats)
-        if wait_pulse:
-            await env.cycles(3)
+            env.hooks.append(tap_in_gap(count, (0, rng.getrandbits(114))))
+            write = cocotb.start_soon(port.write(UPDATE, [0, 2], burst=FIXED))
+            await env.wait_for(lambda: len(env.pulses) > count + 1)
+            assert [p[1] for p in env.pulses[count:]] == [0, 0]
+            assert len(env.w_beats) == beats + 2, "the second UPDATE beat must be taken before rst_n falls"
         else:
+            write = cocotb.start_soon(port.write(UPDATE, [2]))
+            await env.wait_for(lambda: len(env.w_beats) > beats)
             await env.wait_for(lambda: any(p[1] == 2 for p in env.pulses[count:]))
         await core_reset(2)
-        await write
+        assert await write == SLVERR
         await env.cycles(UPD_GAP * 10)
         axi = [p for p in env.pulses[count:] if p[1] == 2]
         assert len(axi) == int(not wait_pulse)
 
-    # the TAP update waiting in the slot is dropped
+    # the TAP update waiting in the slot behind an UPDATE pulse is dropped
+    await env.tap_pace()
     count = len(env.pulses)
-    plan = deque([lambda e: setattr(e, "tap_now", (3, 1)), lambda e: setattr(e, "tap_now", (4, 1)),
-                  assert_core_reset])
+    plan = deque([lambda e: setattr(e, "tap_now", (4, 1)), assert_core_reset])
 
     def run_plan(e):
+        if len(e.pulses) == count:
+            return False
         plan.popleft()(e)
         return not plan
 
     env.hooks.append(run_plan)
-    await env.cycles(4)
+    write = cocotb.start_soon(port.write(UPDATE, [3]))
+    await env.wait_for(lambda: not plan)
+    await env.cycles(1)
     await release_core_reset(2)
+    assert await write == SLVERR
     await env.cycles(10)
     assert [p[1] for p in env.pulses[count:]] == [3]
 
@@ -1163,17 +1193,19 @@ async def test_port_reset(dut):
     beats = await port.read(PKT_OUT, 10)
     expect_beats(beats, [(w, OKAY) for w in words[4:]] + [(0, SLVERR)] * 4, "PKT_OUT after axi_rst_n")
 
-    # an UPDATE whose pulse waits is dropped
+    # An UPDATE whose pulse waits is dropped. It is the second beat of a FIXED burst, held behind the
+    # first beat's pulse and a TAP update that came in its gap, and the TAP update is still sent.
+    await env.tap_pace()
     count = len(env.pulses)
     beats = len(env.w_beats)
-    env.hooks.append(wait_update(0))
-    await env.cycles(2)
-    port.master.init_write(UPDATE, words_to_bytes([4]))
-    await env.wait_for(lambda: len(env.w_beats) > beats)
-    await env.cycles(2)
+    env.hooks.append(tap_in_gap(count, (3, rng.getrandbits(114))))
+    port.master.init_write(UPDATE, words_to_bytes([0, 4]), burst=FIXED)
+    await env.wait_for(lambda: len(env.pulses) > count)
+    await env.cycles(1)
+    assert len(env.w_beats) == beats + 2, "the second UPDATE beat must be taken before axi_rst_n falls"
     await port_reset(2)
     await env.cycles(UPD_GAP * 10)
-    assert all(p[1] == 0 for p in env.pulses[count:])
+    assert [p[1] for p in env.pulses[count:]] == [0, 3]
 
     # an UPDATE whose pulse was sent stands
     count = len(env.pulses)

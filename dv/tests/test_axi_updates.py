@@ -918,18 +918,21 @@ def shadow_bits(seg, value):
     return value
 
 
+def segnet_scan(jtag, seg, tap_value):
+    """TMS and TDI of a SEGNET scan that writes tap_value into seg, with TCK running on after Update-DR so
+    that the update crosses, and the index of the TCK edge that enters Update-DR."""
+    vector, length = jtag.segnet_vector({seg: tap_value})
+    tms, tdi = FrJtag.ir_sequence(IR_SEGNET)
+    dr_tms, dr_tdi, _, update_edge = FrJtag.dr_sequence(length, vector)
+    return tms + dr_tms + [0] * 12, tdi + dr_tdi + [0] * 12, update_edge + len(tms)
+
+
 async def meet_trial(bench, seg, tap_value, offset, count, poll_word):
     """A SEGNET scan that writes tap_value into seg, with count UPDATEs of seg sent back to back from offset
     clk cycles after the TCK edge that enters Update-DR, and a FIXED read burst of 256 beats of view word
     poll_word started on that edge. Returns (the UPDATE writes, the read burst)."""
     jtag = bench.jtag
-    vector, length = jtag.segnet_vector({seg: tap_value})
-    tms, tdi = jtag.ir_sequence(IR_SEGNET)
-    dr_tms, dr_tdi, _, update_edge = jtag.dr_sequence(length, vector)
-    update_edge += len(tms)
-    # TCK runs on after Update-DR, so that the update crosses
-    tms += dr_tms + [0] * 12
-    tdi += dr_tdi + [0] * 12
+    tms, tdi, update_edge = segnet_scan(jtag, seg, tap_value)
     done = {}
 
     async def axi_side():

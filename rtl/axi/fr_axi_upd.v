@@ -1,6 +1,6 @@
 // Write image and the clk-side update bus. TAP updates and UPDATE writes share
-// one registered bus, whose pulses are at least FR_UPD_GAP cycles apart. A TAP
-// update that comes inside the gap waits in a one-entry slot and goes first
+// one bus, whose pulses are registered and at least FR_UPD_GAP cycles apart. A
+// TAP update that comes inside the gap waits in a one-entry slot and goes first
 // when the gap ends, and a TAP update goes ahead of an UPDATE write that is
 // ready in the same cycle.
 module fr_axi_upd (
@@ -128,22 +128,23 @@ module fr_axi_upd (
     end
   end
 
-  // The slot keeps only the segment. The crossing holds tap_wr_data until its
-  // next update, at least 6 TCK cycles later, and the slot is sent within
-  // FR_UPD_GAP clk cycles, so the data is still there when the slot goes.
-  // The data register has a load enable and no clock gate, because a gate
-  // would need the late TAP valid bits before the falling edge. Its input is
-  // an AND-OR of the three one-hot selects, which maps to one cell a bit.
-  reg [FR_SEG_WR_MAX-1:0] data_q;
+  // The bus data is taken straight from the crossing or the image, picked by a
+  // flop at each pulse, so no TAP data bit reaches a flop here and the inputs
+  // need no hold repair. Both sources stay put while the units decode, because
+  // the crossing changes its data only with its next update, at least 6 TCK
+  // cycles later, and the image is written only by a burst after the UPDATE's
+  // response. The slot keeps only the segment for the same reason. In reset
+  // the bus shows the image, which is clear then.
+  reg from_tap_q;
 
-  wire send_crossing = send_slot || send_tap;
-  wire [FR_SEG_WR_MAX-1:0] data_next = ({FR_SEG_WR_MAX{send_axi}} & image[FR_SEG_WR_MAX-1:0]) |
-      ({FR_SEG_WR_MAX{send_crossing}} & tap_wr_data) | ({FR_SEG_WR_MAX{!send}} & data_q);
-
-  always @(posedge clk) data_q <= data_next;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) from_tap_q <= 1'b0;
+    else if (send_slot || send_tap) from_tap_q <= 1'b1;
+    else if (send_axi) from_tap_q <= 1'b0;
+  end
 
   assign upd_grant = send_axi;
   assign upd_valid = valid_q;
-  assign upd_data  = data_q;
+  assign upd_data  = from_tap_q ? tap_wr_data : image[FR_SEG_WR_MAX-1:0];
 
 endmodule

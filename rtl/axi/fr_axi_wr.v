@@ -265,20 +265,14 @@ module fr_axi_wr (
 
   // The beat's payload loads at every edge at which a beat can be taken,
   // taken or not, so no master input reaches its enable and beat_valid_q
-  // alone decides.
-  wire beat_clk;
-
-  fr_cg u_beat_cg (
-      .clk        (clk),
-      .enable     (beat_open),
-      .test_enable(1'b0),
-      .gclk       (beat_clk)
-  );
-
-  always @(posedge beat_clk) begin
-    beat_data_q <= axi_wdata;
-    beat_strb_q <= axi_wstrb;
-    beat_last_q <= axi_wlast;
+  // alone decides. It sits on the free-running clock with a load enable,
+  // because a gated clock arrives later than the port data can change.
+  always @(posedge clk) begin
+    if (beat_open) begin
+      beat_data_q <= axi_wdata;
+      beat_strb_q <= axi_wstrb;
+      beat_last_q <= axi_wlast;
+    end
   end
 
   assign beat_data = beat_data_q;

@@ -33,8 +33,10 @@ module fr_axi_chk #(
     input logic                 axi_rvalid,
     input logic                 axi_rready,
     input logic [          6:0] tap_wr_valid,
+    input logic [        113:0] tap_wr_data,
     input logic [          6:0] upd_valid,
     input logic                 upd_grant,
+    input logic [          2:0] upd_seg,
     input logic [        113:0] upd_data,
     input logic [        127:0] image,
     input logic                 pk_in_valid,
@@ -507,7 +509,7 @@ module fr_axi_chk #(
       int'(pk_out_free) + out_held == RET_DEPTH ||
       int'(pk_out_free) + int'(out_stage_valid) == 0 && out_between == 0);
 
-  // update bus: one-hot pulses, FR_UPD_GAP apart, data held between them
+  // update bus: one-hot pulses, FR_UPD_GAP apart
   int unsigned since_pulse_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,16 +525,93 @@ module fr_axi_chk #(
   assert property (@(posedge clk) disable iff (!core_checking)
       |upd_valid |-> since_pulse_q >= FR_UPD_GAP);
 
+  // Pulse sources. A pulse in the cycle after a grant is the UPDATE's and
+  // carries the segment and image of the grant cycle. Any other pulse carries
+  // the last TAP update as the crossing delivered it, at most FR_UPD_GAP
+  // cycles after its arrival.
+  logic                grant_q;
+  logic                last_from_axi_q;
+  logic                tap_owed_q;
+  int unsigned         tap_wait_q;
+  logic        [  6:0] tap_seg_q;
+  logic        [113:0] tap_data_q;
+
+  wire                 pulse_from_axi = |upd_valid && grant_q;
+  wire                 pulse_from_tap = |upd_valid && !grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q <= 1'b0;
+      last_from_axi_q <= 1'b0;
+      tap_owed_q <= 1'b0;
+      tap_wait_q <= 0;
+    end else begin
+      grant_q <= upd_grant;
+      if (|upd_valid) last_from_axi_q <= grant_q;
+      if (|tap_wr_valid) begin
+        tap_owed_q <= 1'b1;
+        tap_wait_q <= 1;
+      end else if (pulse_from_tap) begin
+        tap_owed_q <= 1'b0;
+      end else if (tap_owed_q) begin
+        tap_wait_q <= tap_wait_q + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|tap_wr_valid) begin
+      tap_seg_q  <= tap_wr_valid;
+      tap_data_q <= tap_wr_data;
+    end
+  end
+
+  a_upd_from_update :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      pulse_from_axi |-> upd_valid == 7'd1 << $past(
+      upd_seg
+  ) && upd_data == $past(
+      image[113:0]
+  ));
+
+  a_upd_from_tap :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      pulse_from_tap |-> tap_owed_q && upd_valid == tap_seg_q && upd_data == tap_data_q);
+
+  a_tap_sent_in_time :
+  assert property (@(posedge clk) disable iff (!core_checking)
+      tap_owed_q |-> tap_wait_q <= FR_UPD_GAP);
+
+  // The bus data comes straight from the crossing or the image, so it needs to
+  // hold only while the units decode, up to FR_UPD_GAP - 1 cycles after the pulse.
   a_upd_data_held :
-  assert property (@(posedge clk) disable iff (!core_checking) !(|upd_valid) && $past(
-      core_checking
-  ) |-> $stable(
+  assert property (@(posedge clk) disable iff (!core_checking)
+      since_pulse_q < FR_UPD_GAP |-> $stable(
       upd_data
   ));
+
+  // The crossing changes its data only with a pulse, and never while an
+  // earlier TAP update waits or is being decoded.
+  wire tap_decode = tap_owed_q || (!last_from_axi_q && since_pulse_q < FR_UPD_GAP);
+
+  a_tap_data_with_valid :
+  assert property (@(posedge clk) disable iff (!core_checking) !$stable(
+      tap_wr_data
+  ) |-> |tap_wr_valid);
+
+  a_tap_pace :
+  assert property (@(posedge clk) disable iff (!core_checking) |tap_wr_valid |-> !tap_decode);
 
   // The slot relies on the crossing's pace: no TAP update comes while one waits.
   a_slot_no_overrun :
   assert property (@(posedge clk) disable iff (!core_checking) |tap_wr_valid |-> !slot_valid);
+
+  // The port writes no image byte from an UPDATE's grant until its decode
+  // ends. A write in the last decode cycle shows only after it.
+  wire axi_decode = upd_grant || pulse_from_axi || (last_from_axi_q && since_pulse_q < FR_UPD_GAP - 1);
+
+  a_upd_image_held :
+  assert property (@(posedge clk) disable iff (!core_checking) axi_decode |-> image_we == '0);
 
   // cover points
   cov_update_response :
@@ -637,8 +716,10 @@ bind fr_axi fr_axi_chk #(
     .axi_rvalid     (axi_rvalid),
     .axi_rready     (axi_rready),
     .tap_wr_valid   (tap_wr_valid),
+    .tap_wr_data    (tap_wr_data),
     .upd_valid      (upd_valid),
     .upd_grant      (upd_grant),
+    .upd_seg        (upd_seg),
     .upd_data       (upd_data),
     .image          (image),
     .pk_in_valid    (pk_in_valid),

@@ -159,9 +159,9 @@ module fr_lbist (
   genvar t;
 
   // update decode
-  // The update bus holds tap_wr_lbist_data until its next pulse, at least
-  // FR_UPD_GAP (4) cycles later, so we decode an update one cycle after it
-  // arrives. That keeps the wide compares off the load enables.
+  // The update bus holds tap_wr_lbist_data for FR_UPD_GAP (4) cycles from
+  // its pulse, so we decode an update one cycle after it arrives. That keeps
+  // the wide compares off the load enables.
   assign fields_rd = {expected_q, seed_q, patterns_q};
   assign fields_wr = tap_wr_lbist_data[FR_LB_PATTERNS_LSB+:FIELDS_W];
 

@@ -83,7 +83,7 @@ reaches every register and the packet path with no tester.
   FIXED bursts, a beat per cycle, one write burst at a time and read bursts back to back) with its own reset
   `axi_rst_n` and an enable `axi_en`. Registers give the IDCODE, a STATUS word, a 128-bit write
   image sent to any segment by UPDATE, and the read view of every segment. The TAP's updates and
-  UPDATE writes share one registered update bus with pulses at least 4 cycles apart, and an
+  UPDATE writes share one update bus with registered pulses at least 4 cycles apart, and an
   UPDATE is answered once the unit shows its effect. A PKT_IN queue stands in for the pads at the
   head (host SOURCE field) and a PKT_OUT queue keeps the returned words (KEEP), guarded by a credit
   at the head because the ring cannot stall. Cuts of a PKT_IN burst at a logic BIST grant, a
@@ -153,7 +153,7 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | Collar, 1,024 x 64, 2R2C, RAM array excluded | 650 cells or fewer | 638 cells, 441 ps slack; 638 to 645 cells under eight harmless rewrites of the RTL (renamed wires, swapped blocks), made on copies | `make synth` |
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
-| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,964 cells, 510 ps slack | `make synth` |
+| `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,959 cells, 508 ps slack | `make synth` |
 | Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 434 ps, on a path from a memory enable input to a RAM address between the port budgets. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 557 ps there (an STA query of the same netlist). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.77 points below, seeds 18 and 20), 97.41 on seed 11 as on the pads, and 0.06 to 0.09 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
@@ -178,14 +178,14 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | `fr_wrap` | 64 in, 64 out | 523 | 700 | 0 |
 | `fr_cap` | default | 1,309 | 856 | 0 |
 | `fr_tap` | default | 7,879 | 1,156 | 0 |
-| `fr_axi` | default | 3,964 | 510 | 0 |
+| `fr_axi` | default | 3,959 | 508 | 0 |
 | `fr_lbist` | default | 1,482 | 753 | 0 |
 | `fr_mbist` | default memory list | 3,188 | 876 | 0 |
 | `fr_coll` | 1,024 x 64, 2R2C | 638 | 441 | 0 |
 | `fr_grp` | group 1 | 393 | 885 | 0 |
 | `fr_bira` | group 1 | 7,134 | 462 | 0 |
 | `fr_fuse` | default memory list | 4,568 | 691 | 0 |
-| `fr_top` | default, whole design | 85,181 | 434 | 0 |
+| `fr_top` | default, whole design | 85,295 | 417 | 0 |
 
 The other BIRA groups, synthesized alone by the same scripts (`syn/synth_unit.sh fr_bira -G GROUP=g`
 with the default memory list): group 0 4,386 cells and 515 ps, group 2 4,786 and 444 ps, group 3
@@ -351,16 +351,16 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   reached the limit (1,240 buffers, -104 ps). Sampling the AXI inputs on the falling edge passed
   (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in synthesis), but it is
   not in the design, because it leaves the SoC fabric half a cycle to deliver the AXI inputs.
-- `fr_axi` is 3,964 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
+- `fr_axi` is 3,959 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
 - Bus efficiency from PKT_IN is 0.67 to 0.77 points below the pad figure where the pads reach about
   99.8 percent (closest seeds 18 and 20), so the one-point budget holds with little margin.
 - With KEEP on, the default PKT_OUT of 32 words holds fewer words than a 32-node ring has in flight,
   so the credit throttles the stream there (the specification states it); the full rate is reached
   at 16 nodes.
-- The one-entry TAP slot of the update bus keeps only the segment number and relies on the crossing
-  holding its data until its next update, at least 6 TCK cycles later, which holds for TCK at 50 MHz
-  or slower only, as the crossing pace does.
+- The update bus keeps no copy of the TAP update data, and its one-entry TAP slot keeps only the
+  segment number, so both rely on the crossing holding its data until its next update, at least 6
+  TCK cycles later, which holds for TCK at 50 MHz or slower only, as the crossing pace does.
 - The AXI packet tests run on the default build only, and each reduced build runs one in-field logic
   BIST flow. IN_TAKEN wrapping past 65,535 and a burst of the reserved burst type are not tested, a PKT_OUT depth other than 32 runs only in
   the unit test (5 words), and the per-unit update timing test (`test_upd_units`) runs the default
