@@ -631,14 +631,14 @@ still made of flops only (design review D30).
 The 32 PKT_OUT words alone are 1,024 flops behind 32 clock gates, and the
 image, the PKT_IN words and the read view mux hold most of the rest. With the
 W register and the read buffer the port went from 3,822 to 3,959 cells, after
-savings in its read path and the update bus's data register. The host grows by its source mux, the shadow fields and the credit
-counters, and by about 100 cells where its next pad framing is worked out for
-each outcome of the head's decision, which keeps the framing off the worst
-path of the whole design. The gates cost the layout:
-``make pnr`` of ``fr_axi`` stops at clock tree synthesis, because the gated
-tree's latency leaves the flops that take a port straight, mainly from the
-write data, short of hold by more than the flow buffers. The README lists
-the attempts.
+savings in its read path and the update bus's data register. The host grows
+by its source mux, the shadow fields and the credit counters, and by about
+100 cells where its next pad framing is worked out for each outcome of the
+head's decision, which keeps the framing off the worst path of the whole
+design. The gates raise the clock latency of the whole unit, so at the
+layout of ``fr_axi`` alone every flop that takes a port almost straight
+needs a long hold-buffer chain. That is why the W register takes no gate and
+the update bus copies no data.
 
 Memory test and repair
 ----------------------

@@ -233,10 +233,10 @@ Found during design
        the flops that take a port straight short of hold by more than the
        flow buffers.
      - medium
-     - None yet. Three layouts of the design (the last at -27 ps after 1,219
-       buffers) and one variant stopped at the buffer limit; a variant that samples the AXI inputs on the falling edge
-       passes but halves the fabric's input budget, so it was not taken
-       (README known issues).
+     - The W register loads on ``clk`` with an enable instead of behind a
+       gate, and the update bus takes its data straight from the crossing or
+       the image instead of copying it (D31, D32), so far fewer flops take a
+       port almost straight. The README gives the layout result.
      - ``make pnr`` (``fr_axi``)
    * - D7
      - The plan allows FIXED bursts of up to 256 beats, which AXI4 limits to

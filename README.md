@@ -195,13 +195,13 @@ are trees, so every group keeps more than 400 ps alone.
 
 `make pnr` lays out twelve units, each from its `make synth` netlist, one flow config and one SDC
 (`pnr/`). Eleven pass with every net routed, no router DRC violation and no negative setup or hold
-slack at the slow (WC) or fast (BC) corner; `fr_axi` stops at clock tree synthesis (see the known
-issues). The SDC cuts `clk`/`tck` paths only into the synchronizer flops, cuts `axi_en`, which
-reaches only a synchronizer, and `axi_rst_n`, which also holds the port's VALID and READY outputs low
-and gates the one flop per channel that decides a handshake, and bounds the handshake data by
-one `clk` period, so any other crossing is timed and fails. `fr_host` and `fr_axi` were laid
-out on the RTL of this revision, each alone, and `fr_tap` and `fr_fuse` on the revision before, whose
-RTL of those units is the same as now. `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
+slack at the slow (WC) or fast (BC) corner; the layout of `fr_axi` on this revision had not finished
+when it landed (see the known issues). The SDC cuts `clk`/`tck` paths only into the synchronizer
+flops, cuts `axi_en`, which reaches only a synchronizer, and `axi_rst_n`, which also holds the port's
+VALID and READY outputs low and gates the one flop per channel that decides a handshake, and bounds
+the handshake data by one `clk` period, so any other crossing is timed and fails. `fr_host` was laid
+out on the revision before, and `fr_tap` and `fr_fuse` on the one before that, whose RTL of those
+units is the same as now. `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
 revision, `fr_coll` on the release 1.0 revision and `fr_wrap` on the revision that adds the core
 wrapper. Since then `fr_lbist` and `fr_mbist` changed in comments only. The other units were laid
 out on earlier revisions whose RTL of that unit is the same as now.
@@ -336,21 +336,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
-- `fr_axi` does not pass `make pnr`, after six layouts of the design, all of which stopped at clock
-  tree synthesis on hold repair. The layout of this revision missed hold at 492 endpoints before
-  repair (-186 ps, worst on the W register, which takes the write data from the ports behind a clock
-  gate) and reached the flow's hold-buffer limit after 1,254 buffers at -118 ps. Two layouts of
-  this revision's W register and read buffer before its last changes stopped at -123 and -127 ps.
-  The best figure is that of the revision before, -27 ps after 1,219 buffers. In the first two
-  layouts, the 53 clock gates (one per PKT_OUT word, image byte and PKT_IN word, and the read data)
-  raised the clock latency, while many flops take a port almost straight (the write data reaches 256
-  image and PKT_IN bits, and the TAP update data, the returned words and the resets reach others),
-  so 666 endpoints missed hold before repair (-172 ps). The better of those two, with the returned
-  words registered once inside `fr_axi`, reached the flow's hold-buffer limit after 1,208 buffers at
-  -63 ps. Two variants were laid out on copies. Registering the write data on the rising edge also
-  reached the limit (1,240 buffers, -104 ps). Sampling the AXI inputs on the falling edge passed
-  (setup 295 / 398 ps and hold 16 / 24 ps at WC / BC, 6,781 cells, 3,912 in synthesis), but it is
-  not in the design, because it leaves the SoC fabric half a cycle to deliver the AXI inputs.
+- `fr_axi` has not been shown to pass `make pnr` on this revision, because its layout had not
+  finished when the revision landed. Hold repair at clock tree synthesis completed there with 891
+  buffers (411 endpoints and -170 ps before repair), and the router was still clearing violations.
 - `fr_axi` is 3,959 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
 - Bus efficiency from PKT_IN is 0.67 to 0.77 points below the pad figure where the pads reach about
