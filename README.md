@@ -221,7 +221,7 @@ out on earlier revisions whose RTL of that unit is the same as now.
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
-small memory list (53,329 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
+small memory list (53,747 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
 every control output is known from the first cycle in reset until 200 cycles after repair-done, and
 the TAP test of IDCODE, BYPASS and the snapshot passes. The control outputs include `core_se` and
 `core_mode`, and `otp_addr` and `otp_bit` are checked from the third cycle in reset, because a reset
@@ -398,7 +398,7 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
 - `make pnr`: see the layout results above for the units and revisions laid out; the whole `make
   pnr` was never run in one go (several hours at two flows at once), and its gate-level step was
   run through `make regression` only.
-- `make regression` was run whole on this revision with six jobs: all 27 items passed in 19.9
-  minutes, the gate-level tests and the three default-list memory items included. The runner cuts a
+- `make regression` was run whole on this revision with four jobs, beside two layouts: all 27 items
+  passed in 42.3 minutes, the gate-level tests and the three default-list memory items included. The runner cuts a
   results label past 120 characters and adds a hash, because the default-list item's label, built
   from its test names, was longer than the file system allows.
