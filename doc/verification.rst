@@ -999,7 +999,10 @@ beat, RLAST, IDs echoed, no handshake in reset), the W register and the read
 buffer against a small model of each (a beat enters only by a handshake and
 leaves whole, at most four beats wait, a beat is offered on the second edge
 after its fetch, a beat fetched after the port saw ``rst_n`` fails), PKT_OUT never written when full, update pulses at least
-UPD_GAP apart and the TAP slot never overrun, and ``fr_host_chk`` asserts the
+UPD_GAP apart, each with the segment and data of its source, the data held
+for UPD_GAP cycles from each pulse, the crossing's data changed only by a
+pulse and at the crossing's pace, no image write while an UPDATE is decoded
+and the TAP slot never overrun, and ``fr_host_chk`` asserts the
 credit and, per returned packet, pad words out at most ring words in.
 
 .. list-table::

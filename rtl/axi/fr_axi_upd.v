@@ -132,9 +132,10 @@ module fr_axi_upd (
   // flop at each pulse, so no TAP data bit reaches a flop here and the inputs
   // need no hold repair. Both sources stay put while the units decode, because
   // the crossing changes its data only with its next update, at least 6 TCK
-  // cycles later, and the image is written only by a burst after the UPDATE's
-  // response. The slot keeps only the segment for the same reason. In reset
-  // the bus shows the image, which is clear then.
+  // cycles later, and the port passes on no image write before the sixth edge
+  // after an UPDATE's pulse, an axi_rst_n alone included. The slot keeps only
+  // the segment for the same reason. In reset the bus shows the image, which
+  // is clear then.
   reg from_tap_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -266,7 +266,8 @@ module fr_axi_wr (
   // The beat's payload loads at every edge at which a beat can be taken,
   // taken or not, so no master input reaches its enable and beat_valid_q
   // alone decides. It sits on the free-running clock with a load enable,
-  // because a gated clock arrives later than the port data can change.
+  // because behind a gate every bit would need a long hold-buffer chain from
+  // its port at layout.
   always @(posedge clk) begin
     if (beat_open) begin
       beat_data_q <= axi_wdata;

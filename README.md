@@ -154,19 +154,19 @@ budgets); wires are not extracted. Latch time borrowing is reported and is 0 ps 
 | `fr_bira`, group 1 (the 144-bit memory) | 6,000 cells or fewer (architecture budget) | 7,134 cells, 462 ps slack | `make synth` |
 | `fr_lbist` | at most 1,500 cells (architecture budget) | 1,482 cells, 753 ps slack | `make synth` |
 | `fr_axi` | at most 4,000 cells and 188 ps (architecture budget) | 3,959 cells, 508 ps slack | `make synth` |
-| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 434 ps, on a path from a memory enable input to a RAM address between the port budgets. The `fr_host` input framing, the worst path of the whole design on the revision before at 181 ps, now keeps 557 ps there (an STA query of the same netlist). Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
+| Setup slack at 1,876 ps, every unit | at least 188 ps, no latch borrowing | met in every unit synthesized alone (smallest 264 ps, `fr_node`; `fr_bira` groups 0 to 3 at 515, 462, 444 and 549 ps) and in the whole `fr_top` at 417 ps, on a path from a memory enable input to a RAM address between the port budgets. Release 1.0 gave 182 ps on the `fr_bira` group 1 allocator path | `make synth` |
 | Bus efficiency, 16 cores, widths 1 to 16, 256 shifts, settle and window 1, three capture patterns per seed | at least 97 percent | 14 of 20 seeds reach it: F of 128 bits or more 99.75 to 99.85 percent, seed 11 (F = 125) 97.41; seeds 1, 2, 4, 5, 7, 14 (F of 114 to 120 bits) are bounded at F / 128 and give 88.86 to 93.54. No-compare build: the same figures on seeds 1, 3, 6, 8, 11. Packing efficiency over pad words, as information: 99.70 to 99.85 percent | `make test` (`test_scan_efficiency`) |
 | Bus efficiency from PKT_IN, the same 20 seeds, a write beat every cycle | within one point of the pad figure on the same set (architecture budget) | met on every seed, the same with KEEP on and a read every cycle and with KEEP off: 99.01 to 99.10 percent where the pads give 99.75 to 99.85 (closest 0.77 points below, seeds 18 and 20), 97.41 on seed 11 as on the pads, and 0.06 to 0.09 points above the pads on the six seeds bounded at F / 128. Measured from the first header's W beat to the beat four words after the last trailer, which can only understate it | `make test` (`test_axi_packets`) |
 | Cubes with 2 percent care bits encoded by the model (16-bit chains, W = 8, P = 6) | at least 99 percent | 100.0 percent of 1,000 random cubes, and all 609 ATPG cubes of the sample core | `make test` (`test_scan_model`, `test_coverage_loss`) |
 | Stuck-at coverage loss through the network, stand-in sample core | within 1 point | 99.71 percent direct with random fill, 99.40 through decompressor and compactor with X masks, loss 0.31 points | `make test` (`test_coverage_loss`) |
 | BIRA agreement with an exhaustive 2R2C allocator, 2,000 random maps per group | at least 99 percent, never optimistic | default build 99.65, 99.60, 99.70, 99.50 percent (groups 0 to 3), no-row build 100 percent; never optimistic; RTL equal to the model on every map; misses printed | `make test` (`test_bira_unit`) |
-| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.77 percent of lines and 97.63 percent of branches in the 8-job CI run of this revision, and every cover point of the verification plan hit, those of `fr_lbist` and `fr_axi` included. The 36 exclusions come from the 5 rules in `dv/coverage_waivers.txt`, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90 percent each, every cover point | 94.78 percent of lines and 97.64 percent of branches in the 8-job CI run of this revision, and every cover point of the verification plan hit, those of `fr_lbist` and `fr_axi` included. The 36 exclusions come from the 5 rules in `dv/coverage_waivers.txt`, each with its reason | `make coverage` |
 | Mutants | every one killed, at most two waived | 47 rows (23 control, 24 data path). In the CI run of this revision 38 were killed, 7 proved equivalent and 2 survived and are waived with their reasons (M11 and M23, reset values that differ at `fr_mbist`'s ports only in reset and the cycle after it). M26 is proved by eqy, and M17, M19, M31, M05, M51 and M54 by k-induction on hand-written miters. M47 to M54 were drawn over the lines added or changed for AXI access, and M49 left the table when the read buffer removed its line (`dv/mutants.tsv`, the verification plan) | `make mutants` |
 | Logic BIST signature, random geometries, a stuck capture term, INWARD wrapped cores, runs after different traffic | the transaction model's signature | equal to the model on every run, PASS and FAIL as EXPECTED says, the model's first failing pattern found by shorter runs; the 2-node run pairs of the reload-only and no-row builds, added after the CI run, equal to the model when run alone | `make test` (`test_lbist_run`, `test_lbist_control`) |
 | Logic BIST run length | as many cycles as the same packets from the pads | equal on `out_data`: 587 and 587 cycles for a paced frame, 560 and 560 for F of 140 bits | `make test` (`test_lbist_span`) |
 | LBIST stuck-at coverage of the sample core, beside purely random chain loads behind the same mask | information, no target | 1,024 patterns: 95.62 percent (random 95.52); 4,096 patterns: 95.68 percent (random 95.85) | `make test` (`test_lbist_coverage`) |
 | Packet protocol model | no violation | about 4,000 states, no error | `make model` |
-| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision: 14.7 minutes (883 s), 213 passed and 0 failed. Lint took 11 s, elab 7 s, `make test` 611 s (208 passed, 7 expected failures), coverage 4 s and mutants 228 s, with formal (314 s) beside test and mutants. With 2 jobs pinned to two cores it took 53.8 minutes (3,226 s), 213 passed and 0 failed | `bash .ci/run` |
+| CI time | under 30 minutes on 8 cores, under 100 with 2 jobs | 8 jobs, empty HOME, on this revision, on a machine that was also running two layouts: 50.9 minutes (3,052 s), 218 passed and 0 failed. Lint took 38 s, elab 22 s, `make test` 2,388 s (213 passed, 7 expected failures), coverage 8 s and mutants 545 s, with formal (1,465 s) beside test and mutants. The revision before took 14.7 minutes (883 s) on an idle machine with 8 jobs and 53.8 minutes (3,226 s) with 2 jobs pinned to two cores; neither was measured on this revision (see the known issues) | `bash .ci/run` |
 
 `make synth` (cells, worst setup slack after buffering, latch borrow), every unit and the whole
 `fr_top` in one run on the RTL of this revision:
@@ -194,13 +194,13 @@ final allocation starts a cycle after the step end from a register, and the lowe
 are trees, so every group keeps more than 400 ps alone.
 
 `make pnr` lays out twelve units, each from its `make synth` netlist, one flow config and one SDC
-(`pnr/`). Eleven pass with every net routed, no router DRC violation and no negative setup or hold
-slack at the slow (WC) or fast (BC) corner; the layout of `fr_axi` on this revision had not finished
-when it landed (see the known issues). The SDC cuts `clk`/`tck` paths only into the synchronizer
+(`pnr/`). All twelve pass with every net routed, no router DRC violation and no negative setup or
+hold slack at the slow (WC) or fast (BC) corner. The SDC cuts `clk`/`tck` paths only into the synchronizer
 flops, cuts `axi_en`, which reaches only a synchronizer, and `axi_rst_n`, which also holds the port's
 VALID and READY outputs low and gates the one flop per channel that decides a handshake, and bounds
-the handshake data by one `clk` period, so any other crossing is timed and fails. `fr_host` was laid
-out on the revision before, and `fr_tap` and `fr_fuse` on the one before that, whose RTL of those
+the handshake data by one `clk` period, so any other crossing is timed and fails. `fr_axi` was laid
+out on the `make synth` netlist of this revision (166 minutes, a flow of two threads beside other
+jobs), `fr_host` on the revision before, and `fr_tap` and `fr_fuse` on the one before that, whose RTL of those
 units is the same as now. `fr_lbist`, `fr_node` and `fr_bira` were laid out on the logic BIST
 revision, `fr_coll` on the release 1.0 revision and `fr_wrap` on the revision that adds the core
 wrapper. Since then `fr_lbist` and `fr_mbist` changed in comments only. The other units were laid
@@ -219,6 +219,7 @@ out on earlier revisions whose RTL of that unit is the same as now.
 | `fr_tap` | 7,879 / 10,828 | 977 / 1,200 | 36 / 31 |
 | `fr_host` | 6,387 / 7,856 | 257 / 664 | 23 / 29 |
 | `fr_bira` (group 1) | 7,134 / 8,522 | 191 / 848 | 30 / 38 |
+| `fr_axi` | 3,959 / 6,710 | 414 / 443 | 19 / 25 |
 
 The gate-level tests (`make regression`, `test_gate_level`) synthesize `fr_top` with 2 nodes and the
 small memory list (53,747 cells on this revision) and run it in Icarus with the ASAP7 cell models: started from X,
@@ -336,9 +337,9 @@ tests are marked as expected failures (strict), so CI shows them and does not fa
   MASK header that reaches the head while a CONFIG waits is taken before a host update that crosses
   meanwhile; the test sends its MASK only after PENDING reads 1. The largest wrapper (512 inputs and
   512 outputs) runs only in `make regression`.
-- `fr_axi` has not been shown to pass `make pnr` on this revision, because its layout had not
-  finished when the revision landed. Hold repair at clock tree synthesis completed there with 891
-  buffers (411 endpoints and -170 ps before repair), and the router was still clearing violations.
+- The CI time of this revision was measured only on a machine that was also running two layouts
+  (3,052 s with 8 jobs, past the 30-minute target); its time on an idle machine with 8 jobs and with
+  2 jobs was not measured.
 - `fr_axi` is 3,959 cells against its budget of 4,000 (`make synth`); ABC moved equivalent versions
   of it by up to 260 cells while it was designed.
 - Bus efficiency from PKT_IN is 0.67 to 0.77 points below the pad figure where the pads reach about
